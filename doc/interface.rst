@@ -1,0 +1,819 @@
+Daisen-FEC interface specification
+==================================
+
+Daisen-FEC sits between a coherent DSP and a 100G-class client. On transmit it
+takes a gapped 512-bit client stream, builds frames, encodes them with a
+rate-239/255 staircase code or with RS(255,239), scrambles them and hands one
+512-bit word to the DSP in every cycle the DSP is ready. On receive it finds
+the frame in the DSP's hard-decision words, descrambles, decodes over a
+five-block window and delivers the client words at a latency that is constant
+in cycles. Everything runs on one clock.
+
+This document specifies what is seen at the ports and registers. The model and
+the tests are written from it. Where it leaves an order or a choice free, it
+says so.
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` except ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 320 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low. Assertion is asynchronous. Release is synchronized
+       inside the block, which leaves reset at the second rising edge of
+       ``clk`` after ``rst_n`` rises.
+   * - ``test_mode_i``
+     - in
+     - 1
+     - Holds every internal clock gate open. Tie low in operation.
+   * - ``rx_line_valid_i``
+     - in
+     - 1
+     - Receive line word valid. There is no ready: the line cannot stall.
+   * - ``rx_line_data_i``
+     - in
+     - 512
+     - Receive line word, hard decisions
+   * - ``rx_client_tvalid_o``
+     - out
+     - 1
+     - Receive client word valid. There is no ready.
+   * - ``rx_client_tdata_o``
+     - out
+     - 512
+     - Receive client word
+   * - ``rx_client_tlast_o``
+     - out
+     - 1
+     - Last client word of a frame
+   * - ``rx_client_tuser_o``
+     - out
+     - 4
+     - Flags of the client word, see `Receive client flags`_
+   * - ``tx_client_tvalid_i``
+     - in
+     - 1
+     - Transmit client word valid
+   * - ``tx_client_tready_o``
+     - out
+     - 1
+     - Transmit client ready. A word is taken in every cycle with both high.
+   * - ``tx_client_tdata_i``
+     - in
+     - 512
+     - Transmit client word
+   * - ``tx_line_ready_i``
+     - in
+     - 1
+     - The DSP takes a transmit line word in this cycle
+   * - ``tx_line_valid_o``
+     - out
+     - 1
+     - Transmit line word valid
+   * - ``tx_line_data_o``
+     - out
+     - 512
+     - Transmit line word
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error, asserted for an address outside the register map
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Bit and byte order
+~~~~~~~~~~~~~~~~~~
+
+Frame bit *n*, counted from 0 at the first bit of the frame on the line, is bit
+*n* mod 512 of line word *n* div 512 of the frame. Frame byte *j* holds frame
+bits 8\ *j* to 8\ *j* + 7, and bit 8\ *j* is the least significant bit of the
+byte value. Byte *b* of any 512-bit word is ``data[8b+7:8b]``. A frame is
+exactly 255 line words, so the first bit of every frame sits at the same bit
+offset of a line word.
+
+Frame
+-----
+
+A frame has 4 rows of 4,080 bytes, which is 130,560 bits or 255 words. Row *r*
+starts at frame byte 4,080\ *r*. Every row has the same layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row bytes
+     - Content
+   * - 0 to 15
+     - Overhead
+   * - 16 to 3,823
+     - Payload, 3,808 bytes
+   * - 3,824 to 4,079
+     - Parity, 256 bytes
+
+Bytes 0 to 3,823 of a row are its information region (30,592 bits) and bytes
+3,824 to 4,079 its parity region (2,048 bits).
+
+Overhead
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Bytes
+     - Content
+   * - 0
+     - 0 to 5
+     - Frame alignment word (FAS): ``F6 F6 F6 28 28 28``
+   * - 0
+     - 6
+     - Multiframe counter (MFAS), 0 to 254, one more than in the previous
+       frame and 0 after 254
+   * - 0
+     - 7
+     - Announced FEC mode: ``00`` staircase, ``FF`` RS
+   * - 0
+     - 8
+     - Payload count *N* of this frame, 0 to 238
+   * - 0
+     - 9 to 15
+     - Reserved, sent as ``00``
+   * - 1 to 3
+     - 0 to 15
+     - Reserved, sent as ``00``
+
+A receiver ignores the reserved bytes. The overhead lies in the information
+region, so it is protected by the code, but the receiver reads FAS, MFAS and
+the mode byte before decoding. The payload count is read after decoding.
+
+Payload
+~~~~~~~
+
+The payload bytes of a frame are the row bytes 16 to 3,823 of rows 0 to 3 in
+that order, 15,232 bytes or exactly 238 words of 64 bytes. Payload word *i*
+(0 to 237) holds payload bytes 64\ *i* to 64\ *i* + 63, and payload byte
+64\ *i* + *b* is byte *b* of the word. The first *N* payload words of a frame
+carry client words in the order the client gave them. Payload words *N* to
+237 are fill and every fill byte is ``00``. The receiver delivers only the
+first *N* payload words of each frame.
+
+Scrambler
+~~~~~~~~~
+
+The scrambler is additive and frame synchronous. Its sequence is
+
+   z(n) = 1 for n = 0 to 22, and z(n) = z(n - 23) xor z(n - 18) for n >= 23,
+
+which is the sequence of x^23 + x^18 + 1 started from all ones at the first
+bit of every frame. Line bit *n* of a frame is frame bit *n* xor z(*n*) for
+every *n* from 48 on. The 48 FAS bits are sent unscrambled. The transmitter
+encodes and then scrambles, and the receiver descrambles and then decodes.
+
+Staircase code
+--------------
+
+Row slots and blocks
+~~~~~~~~~~~~~~~~~~~~
+
+Each frame row carries 64 row slots. Slot *s* (0 to 63) of frame row *r*
+has index 64\ *r* + *s* in the frame. Its 478 information bits are row bits
+478\ *s* to 478\ *s* + 477 of the information region, and its 32 parity bits
+are row bits 30,592 + 32\ *s* to 30,592 + 32\ *s* + 31, where row bit *q* is
+bit *q* mod 8 of row byte *q* div 8. So bit *i* of a slot (0 to 509) is
+information for *i* < 478 and parity for *i* >= 478, and the overhead bytes
+are the first 128 information bits of slot 0 of every row.
+
+A staircase block *B* is 510 rows of 510 bits, and each row is one slot.
+Blocks follow each other with no fill. Within a multiframe of 255 frames the
+slot with frame index σ in frame *f* (the frame whose MFAS is *f*) is slot
+256\ *f* + σ of the multiframe, which is row (256\ *f* + σ) mod 510 of block
+(256\ *f* + σ) div 510. A multiframe holds exactly 128 blocks and block row 0
+of block 0 is the first slot of frame 0. ``B[r][i]`` denotes bit *i* of row
+*r* of block *B*.
+
+Component code
+~~~~~~~~~~~~~~
+
+Blocks are numbered *B*\ :sub:`k`. Set *k* holds 510 components, which pair
+*B*\ :sub:`k-1` with *B*\ :sub:`k`. Component *c* of set *k* is a 1,020-bit
+word whose position *p* holds ``B_(k-1)[p][c]`` for *p* < 510 (the column
+half) and ``B_k[c][p-510]`` for *p* >= 510 (the row half). Components of one
+set share no bit.
+
+The field is GF(2^10) with primitive polynomial x^10 + x^3 + 1. α is a root,
+and bit *i* of an element is the coefficient of α^\ *i*. Positions 0 to 1,017
+form a shortened BCH codeword and position *p* is the coefficient of
+x^(1017 - *p*). The code is generated by g(x) = lcm(m1, m3, m5), the product
+of the minimal polynomials of α, α^3 and α^5, of degree 30. That is the
+(1023, 993) triple-error-correcting code shortened by 5. Positions 0 to 987
+are information and positions 988 to 1,017 (row bits 478 to 507) are the
+remainder of the information polynomial times x^30 modulo g(x).
+
+The two check bits are position 1,018 (row bit 508), the XOR of positions 0
+to 509, and position 1,019 (row bit 509), the XOR of positions 510 to 1,017.
+
+Every component of every set is a codeword. The transmitter computes the 32
+parity bits of row *c* of *B*\ :sub:`k` from column *c* of *B*\ :sub:`k-1`
+and the 478 information bits of row *c*.
+
+A chain starts after a transmit reset and at a switch to staircase mode. The
+first block of a chain pairs with a block of zeros that is never sent.
+
+Component state and decoding rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver keeps 32 bits of state for each component.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Value
+   * - 9:0
+     - S1
+     - Sum of α^(1017 - p) over the set bits at positions p <= 1,017
+   * - 19:10
+     - S3
+     - Same with α^(3(1017 - p))
+   * - 29:20
+     - S5
+     - Same with α^(5(1017 - p))
+   * - 30
+     - P0
+     - XOR of positions 0 to 509 and 1,018
+   * - 31
+     - P1
+     - XOR of positions 510 to 1,017 and 1,019
+
+A codeword has zero state, and a flip at position *p* changes the state by the
+state of the word that has only bit *p* set.
+
+Decoding a state gives one of five results and at most three flips.
+
+1. Find the unique set *E* of at most three exponents in 0 to 1,022 whose
+   syndromes are (S1, S3, S5). *E* is empty when all three are zero. If no
+   such set exists the result is *locator failure*.
+2. If an exponent in *E* is above 1,017 the result is *range failure*.
+3. The flips are the positions 1,017 - *e* for *e* in *E*. Let r0 be P0
+   xor the parity of the number of flips below 510, and r1 be P1 xor the
+   parity of the number of flips from 510 to 1,017. If \|\ *E*\ \| + r0 + r1
+   <= 3, position 1,018 is added when r0 is set and position 1,019 when r1
+   is set, and the result is *corrected* (or *zero* for an all-zero state).
+   Otherwise the result is *check failure*.
+
+Only a corrected result proposes flips. A 4-error pattern that the BCH part
+would correct with three flips always ends in check failure, because the
+seven bits form an odd-weight codeword.
+
+Crossing
+~~~~~~~~
+
+A flip found by component *c* of set *k* at position *p* < 510 lands in
+``B_(k-1)[p][c]`` and also changes component *p* of set *k* - 1 at position
+510 + *c*. A flip at *p* >= 510 lands in ``B_k[c][p-510]`` and changes
+component *p* - 510 of set *k* + 1 at position *c*.
+
+RS mode
+-------
+
+In RS mode the frame, overhead, payload and scrambler are the same. Row byte
+*j* (0 to 4,079) of a frame row is symbol *j* div 16 of codeword *j* mod 16,
+so every row carries 16 byte-interleaved RS(255,239) codewords. Symbol *n* is
+the coefficient of x^(254 - *n*), so symbols 239 to 254 (the parity region)
+are parity. The field is GF(2^8) with x^8 + x^4 + x^3 + x^2 + 1 and α = 2,
+and the generator is the product of (x - α^\ *i*) for *i* = 0 to 15. The
+receiver corrects the unique pattern of at most 8 symbol errors with the
+syndromes r(α^\ *i*), *i* = 0 to 15. When there is none, the codeword is left
+as received and marked uncorrectable.
+
+Transmit path
+-------------
+
+Client side
+~~~~~~~~~~~
+
+The client FIFO holds 256 words. ``tx_client_tready_o`` is high when the FIFO
+has room and the transmit datapath is out of reset. When the framer starts a
+frame it takes *N* = min(238, words in the FIFO) and writes *N* into the
+overhead. Those words become payload words 0 to *N* - 1 and the rest is fill.
+The exact cycle of that decision is the design's, so a test can only rely on
+two rules: *N* never exceeds the words given and not yet sent, and *N* = 238
+whenever the client has kept ``tx_client_tvalid_i`` high for the whole
+previous frame. Every fill word is counted.
+
+Line side
+~~~~~~~~~
+
+Frames follow each other with no gap in the word stream, so the transmit line
+carries exactly 255 words a frame. ``tx_line_valid_o`` is high in every cycle
+once the datapath has been out of reset for a few cycles, and a word is taken
+in every cycle where ``tx_line_valid_o`` and ``tx_line_ready_i`` are both high.
+``tx_line_data_o`` holds until it is taken.
+
+After reset the first frame has MFAS 0 and the first block is a chain start.
+
+Error inserter
+~~~~~~~~~~~~~~
+
+The error inserter is a build option. When enabled, it inverts each bit of a
+transmit line word independently with probability RATE / 65,536 (register
+``ERRINS``), from an internal pseudo-random source that is not specified bit
+for bit. Over 10^6 bits the measured rate must lie within 10% of the
+programmed one for RATE of 64 or more. It acts on the word at
+``tx_line_data_o``, so the errors are visible on the line and in loopback.
+
+Loopback
+~~~~~~~~
+
+When ``CTRL.LOOPBACK`` is set, the receiver takes every transmit line word
+that is taken by the DSP, in the same cycle as the DSP, in place of
+``rx_line_*``. The ``rx_line_*`` inputs are then ignored.
+
+Receive path
+------------
+
+Alignment
+~~~~~~~~~
+
+The aligner treats the valid line words as one bit stream. Out of frame it
+looks for the 48-bit FAS, exactly, at every bit offset. A candidate is
+confirmed when the FAS is found again exactly one frame (130,560 bits) later.
+A confirmed candidate puts the aligner in frame. If the confirmed position
+differs from the position the receiver last held, or the receiver held none,
+the window is flushed.
+
+In frame, the FAS at the expected place is good when it has at most 3 bit
+errors. After 5 bad FAS in a row the aligner goes out of frame (OOF) but keeps
+its position and keeps delivering with it while it searches. A search that
+confirms the same position ends OOF with no flush. LOF is raised when OOF has
+lasted 16 frame times (16 × 255 valid words) and cleared after 16 frames in
+frame.
+
+The multiframe is locked when two frames in a row, in frame, carry MFAS values
+*m* and *m* + 1 mod 255 (descrambled, before decoding). When locked, each frame
+is expected to carry one more than the previous one. After 5 mismatches in a
+row the lock is lost, the window is flushed and the lock is sought again, even
+if the frame position has not changed. This catches a far-end restart whose
+new frame start falls on the old position.
+
+A frame-aligned word is complete when the line word that holds its last bit
+has been taken. Call that cycle the word's arrival. All receive timing below
+counts from arrivals.
+
+Modes
+~~~~~
+
+The transmit mode register ``TX_MODE.MODE`` is shadowed in two stages. When
+the framer starts a multiframe *M* (a frame with MFAS 0), the register value
+becomes the announced mode, which every frame of *M* carries in overhead byte
+7. When it starts multiframe *M* + 1, the announced mode of *M* becomes the
+applied mode, which decides the encoding of every frame of *M* + 1. A write
+late in a multiframe therefore takes effect one multiframe later than a write
+early in it, but both ends always agree.
+
+The receiver counts the announcements of the frames of *M* that it receives
+in multiframe lock. An announcement byte with four or more bits set votes RS,
+otherwise staircase. At the start of *M* + 1 the receiver applies RS if more
+frames voted RS than staircase, staircase if fewer, and keeps its mode on a
+tie. ``RX_MODE.FORCE`` overrides the vote at the same boundary. After a flush
+or a receive reset the receiver is in staircase mode until a vote says
+otherwise.
+
+A switch to staircase starts a chain. On receive, the first staircase block
+pairs with a known-zero block, so its set vetoes any flip in the older half.
+After a switch away from staircase the last staircase blocks are still
+decoded through the sets that they have, and no set that holds RS data is
+decoded.
+
+The staircase window
+~~~~~~~~~~~~~~~~~~~~
+
+Departure is timed. A frame-aligned word that arrives in cycle *t* leaves the
+window memory in cycle *t* + *L*, whatever arrives in between, so the latency
+is constant in cycles. *L* is ``LATENCY.L``, taken when the receive datapath
+leaves reset. The window memory holds 2,560 words. A word that would be
+overwritten before its departure leaves early, flagged unprotected, and the
+event is counted.
+
+A period starts at the arrival of the word that holds bit 0 of row 0 of a
+new block. In the period in which *B*\ :sub:`k+1` arrives, set *k* + 1 is
+being built and set *k* - *d* is at offset *d*. The block *B*\ :sub:`k` is
+complete at the arrival of the word that holds the last parity bit of its
+row 509.
+
+**Freezing.** Block *B*\ :sub:`j` is frozen from period start *s* on if its
+first word departs before *s* + T_SCHED, or if *j* <= *k* - 4. A frozen block
+is never changed again.
+
+**Live sets.** Set *k* - *d* is live in the period for *d* = 0, 1, 2, 3 when
+*B*\ :sub:`k-d` is not frozen, *B*\ :sub:`k-d` is a protected staircase
+block, and *B*\ :sub:`k-d-1` is a protected staircase block or the known-zero
+block of a chain start. Set *k* (*d* = 0) is live only if *B*\ :sub:`k` is
+complete by *s* + C_WAIT.
+
+A block is protected when all its words arrived in multiframe lock with no
+flush in between, and the block before it is protected or is the known-zero
+block of a chain start. The first block after a flush is not protected, so it
+is decoded only through the set that pairs it with the next block.
+
+**Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
+period start). Each pass decodes the live sets in the order *d* = 1, 3, 0, 2.
+A set is decoded as one step: every component is decoded from the state it
+has at the start of the step, and all accepted flips are applied at the end
+of it. Within a set the components are taken in groups of 16 (component *c*
+is in group *c* div 16, and group 31 has 14). A group counts when at least
+one of its components has nonzero state at the start of the step. Once
+G_MAX groups have counted in a period, no further group is decoded in it.
+Groups that do not count, sets with no such group and passes after all live
+states are zero change nothing, and the design may skip them.
+
+**Vetoes.** A corrected result is vetoed whole, and proposes nothing, when any
+of its flips:
+
+* lands in a frozen block, an unprotected block or a known-zero block, or
+* has a crossing component in set *k* - 1, *k* - 2 or *k* - 3, or in set *k*
+  from pass 2 on, whose state was zero at the start of the pass, and the pass
+  is one of the first ``DEC_CFG.VETO_PASSES`` passes of the period.
+
+The pass-start states used by the second rule are taken after every flip of
+the previous pass has been applied. Crossings into set *k* + 1, into a set
+that is not live or into set *k* during pass 1 are never vetoed this way.
+
+**Applying a decode.** An accepted decode of component *c* of set *j* clears
+its own state, changes the crossing components of sets *j* - 1 and *j* + 1 as
+in `Crossing`_ (also when they are not live, including set *k* + 1), and
+inverts the data bits. Flips to the same bit from different decodes add
+modulo 2.
+
+**Overrun.** The design must stop issuing decodes at *s* + T_ISSUE. If the
+sequence is not finished by then, the rest of it is abandoned, the overrun is
+counted and ``IRQ_STATUS.OVERRUN`` is raised. This is the only case in which
+the design may differ from this description, and at the operating point no
+overrun may occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - T_SCHED
+     - 496 cycles
+     - Every flip of a period has landed by then
+   * - T_ISSUE
+     - 432 cycles
+     - Last cycle of a period in which a decode may be issued
+   * - C_WAIT
+     - 128 cycles
+     - Latest completion of the newest block for set *k* to be live
+   * - G_MAX
+     - 384
+     - Counted groups per period
+   * - Default *L*
+     - 2,541 cycles
+     - At one word a cycle, four decode periods for every block
+
+At one word a cycle a period lasts 504 or 508 cycles and the default *L*
+gives each block four periods through its row set. At a gapped line rate
+the same *L* leaves fewer periods, and the latency stays at *L* + D_RX. At
+two valid words in three, *L* = 3,561 restores four periods.
+
+**Row flags.** When *B*\ :sub:`j` freezes, row *r* is flagged uncorrectable
+if component *r* of set *j* has nonzero state. No decode changes set *j*
+after the last period in which *B*\ :sub:`j` is decoded, so the flags apply
+to every word of *B*\ :sub:`j`, including words that depart before the period
+start at which it freezes. Column sets never flag data.
+
+RS decoding
+~~~~~~~~~~~
+
+In RS mode each frame row is decoded when its last word has arrived and its
+corrections are written to the window memory before any of its words departs.
+A frame row is decoded only if all its words arrived in multiframe lock.
+
+Receive client words
+~~~~~~~~~~~~~~~~~~~~
+
+Frames that arrived in multiframe lock are delivered. The payload count *N*
+is read from overhead byte 8 of row 0 after decoding. A value above 238 is
+taken as 238 and every word of that frame is flagged uncorrectable. Payload
+words 0 to *N* - 1 are delivered in order. Word 0 has ``tuser[3]`` set and
+word *N* - 1 has ``tlast`` set. A frame with *N* = 0 delivers nothing.
+
+A client word is presented exactly *L* + D_RX cycles after the arrival of the
+frame-aligned word that holds its last byte. D_RX is a constant of the design
+and is readable in ``BUILD.D_RX``. At the default *L* the total, which the
+requirements bound by 2,940 cycles, must hold.
+
+Receive client flags
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - uncorrectable
+     - Staircase: a bit of the word lies in a flagged row. RS: a byte of the
+       word lies in a frame row with an uncorrectable codeword. Also for a
+       bad payload count.
+   * - 1
+     - unprotected
+     - A bit of the word lies in a block that is not protected, or the word
+       left the window early. In RS mode, the frame row was not decoded.
+   * - 2
+     - RS mode
+     - The frame was decoded in RS mode
+   * - 3
+     - frame start
+     - First client word of a frame
+
+Resets
+------
+
+``rst_n`` resets the whole block, registers included. ``CTRL.TX_RESET`` and
+``CTRL.RX_RESET`` are soft resets that hold one datapath in reset while the
+bit is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - What it resets
+     - What keeps running
+   * - ``rst_n``
+     - Everything
+     - Nothing
+   * - ``CTRL.TX_RESET``
+     - Client FIFO (its words are lost), framer, encoders, scrambler, error
+       inserter, transmit mode shadows (announced and applied take the
+       register value)
+     - Registers, counters, receive path
+   * - ``CTRL.RX_RESET``
+     - Aligner, window memory contents and timing, decode core, RS decoder,
+       deframer, receive mode. *L* is taken again on release.
+     - Registers, counters, transmit path
+
+No port accepts a transfer while the logic behind it is in reset.
+``tx_client_tready_o`` and ``tx_line_valid_o`` are low while the transmit
+datapath is in reset. Receive line words are ignored and
+``rx_client_tvalid_o`` is low while the receive datapath is in reset.
+``pready_o`` is low while the block is in reset. After ``rst_n`` the first
+APB access may start in the cycle after the block leaves reset. After a soft
+reset the transmitter starts with MFAS 0 and a chain start, and the receiver
+starts out of frame.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reserved bits read 0 and
+ignore writes. Every access completes with ``pready_o`` high in its access
+phase, so there are no wait states. ``pstrb_i`` masks writes by byte. An
+address outside the map completes with ``pslverr_o`` set and changes
+nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0xD5EC0100
+     - Block identifier and version
+   * - 0x004
+     - BUILD
+     - RO
+     - see fields
+     - [0] RS codec built, [1] error inserter built, [15:8] decoders (16),
+       [31:16] D_RX
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] TX_RESET, [1] RX_RESET, [2] LOOPBACK
+   * - 0x00C
+     - TX_MODE
+     - RW
+     - 0
+     - [0] MODE (0 staircase, 1 RS). RO: [8] announced mode, [9] applied
+       mode
+   * - 0x010
+     - RX_MODE
+     - RW
+     - 0
+     - [1:0] FORCE (0 or 1 vote, 2 staircase, 3 RS). RO: [8] current mode
+   * - 0x014
+     - DEC_CFG
+     - RW
+     - 0x24
+     - [3:0] PASSES (1 to 8, 0 acts as 1), [7:4] VETO_PASSES (0 to 8).
+       Taken at each period start.
+   * - 0x018
+     - LATENCY
+     - RW
+     - 2541
+     - [12:0] L (values below 1,024 act as 1,024). Taken when the receive
+       datapath leaves reset. RO: [28:16] L in use.
+   * - 0x01C
+     - SD_THRESHOLD
+     - RW
+     - 1024
+     - [19:0] corrected bits per frame time above which a frame counts as
+       degraded. Taken at a frame start.
+   * - 0x020
+     - SD_FRAMES
+     - RW
+     - 8
+     - [7:0] degraded frames in a row that raise signal degrade, and good
+       frames in a row that clear it (0 acts as 1). Taken at a frame start.
+   * - 0x024
+     - ERRINS
+     - RW
+     - 0
+     - [15:0] RATE, [31] ENABLE. Reads 0 and ignores writes when the error
+       inserter is not built.
+   * - 0x028
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes, see below
+   * - 0x02C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - One enable per cause
+   * - 0x030
+     - STATUS
+     - RO
+     - 0
+     - [0] in frame, [1] LOF, [2] multiframe locked, [3] signal degrade,
+       [4] receive mode RS, [5] transmit applied mode RS
+   * - 0x040
+     - CORR_ONES
+     - RC
+     - 0
+     - Committed flips of bits received as 1
+   * - 0x044
+     - CORR_ZEROS
+     - RC
+     - 0
+     - Committed flips of bits received as 0
+   * - 0x048
+     - UNCORR_ROWS
+     - RC
+     - 0
+     - Rows flagged uncorrectable at freeze
+   * - 0x04C
+     - UNCORR_CW
+     - RC
+     - 0
+     - RS codewords found uncorrectable
+   * - 0x050
+     - FRAME_CORR
+     - RO
+     - 0
+     - Corrected bits in the last complete frame time, the pre-FEC BER
+       estimate
+   * - 0x054
+     - OVERRUNS
+     - RC
+     - 0
+     - Periods whose sequence was abandoned
+   * - 0x058
+     - EARLY_DEP
+     - RC
+     - 0
+     - Words that left the window early
+   * - 0x05C
+     - TX_FILL
+     - RC
+     - 0
+     - Fill words sent
+   * - 0x060
+     - OOF_EVENTS
+     - RC
+     - 0
+     - Entries into OOF
+   * - 0x064
+     - DEC_ACTIVE
+     - RC
+     - 0
+     - Cycles in which the decoder clocks were enabled
+   * - 0x068
+     - CYCLES
+     - RC
+     - 0
+     - Cycles since the last clear, to scale DEC_ACTIVE
+
+Counters (RC) are 32 bits and saturate. A write of any value to a counter
+clears it. A frame time is the interval between the arrivals of two
+consecutive frame starts at the window.
+
+Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - OOF entered
+   * - 1
+     - LOF raised
+   * - 2
+     - Multiframe lock lost
+   * - 3
+     - A row or codeword found uncorrectable
+   * - 4
+     - Signal degrade raised
+   * - 5
+     - Overrun
+   * - 6
+     - Early departure
+   * - 7
+     - Transmit fill word sent
+   * - 8
+     - Receive mode changed
+
+``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit, registered.
+
+Signal degrade is raised when SD_FRAMES frame times in a row have more than
+SD_THRESHOLD corrected bits, and cleared when SD_FRAMES frame times in a row
+have at most SD_THRESHOLD.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - A write-one-to-clear of an IRQ_STATUS bit in the cycle the cause sets
+       it
+     - The bit stays set
+   * - A counter clear in the cycle the counter counts
+     - The counter holds that cycle's count
+   * - A register write in the cycle its shadow is taken
+     - The shadow takes the old value and the new one waits for the next
+       boundary
+   * - Two flips of one data bit in one period
+     - They add modulo 2
+   * - Syndrome updates to one component in one cycle
+     - They add modulo 2, in any order
+   * - Arrival write and departure read on one memory bank
+     - Both happen, the order inside the design is free
+   * - A flip and the departure of the same word
+     - Cannot happen: the freeze rule lands every flip before the departure
+   * - ``TX_RESET`` and ``RX_RESET`` written together
+     - Both datapaths are reset

@@ -1,0 +1,345 @@
+// Shared definitions of the FEC subsystem
+package dsn_fec_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned block_size;    // rows and columns of a staircase block
+    int unsigned field_degree;  // m of GF(2^m) for the component code
+    int unsigned t;             // correctable errors per component
+    int unsigned lanes;         // component decoders, also store lanes
+    bit          rs_enable;     // RS(255,239) codec built in
+    bit          err_ins_enable;  // transmit error inserter built in
+  } dsn_cfg_t;
+
+  localparam dsn_cfg_t DSN_CFG_FULL = '{
+      block_size: 510,
+      field_degree: 10,
+      t: 3,
+      lanes: 16,
+      rs_enable: 1'b1,
+      err_ins_enable: 1'b1
+  };
+
+  localparam dsn_cfg_t DSN_CFG_LITE = '{
+      block_size: 510,
+      field_degree: 10,
+      t: 3,
+      lanes: 16,
+      rs_enable: 1'b0,
+      err_ins_enable: 1'b0
+  };
+
+  // Small staircase core for the formal proofs
+  localparam dsn_cfg_t DSN_CFG_FORMAL = '{
+      block_size: 16,
+      field_degree: 5,
+      t: 2,
+      lanes: 4,
+      rs_enable: 1'b0,
+      err_ins_enable: 1'b0
+  };
+
+`ifdef DSN_LITE
+  localparam dsn_cfg_t DSN_CFG = DSN_CFG_LITE;
+`else
+  localparam dsn_cfg_t DSN_CFG = DSN_CFG_FULL;
+`endif
+
+  // Derived code sizes
+  function automatic int unsigned comp_len(dsn_cfg_t cfg);
+    return 2 * cfg.block_size;
+  endfunction
+
+  function automatic int unsigned bch_len(dsn_cfg_t cfg);
+    return 2 * cfg.block_size - 2;
+  endfunction
+
+  function automatic int unsigned syn_width(dsn_cfg_t cfg);
+    return cfg.field_degree * cfg.t;
+  endfunction
+
+  function automatic int unsigned state_width(dsn_cfg_t cfg);
+    return cfg.field_degree * cfg.t + 2;
+  endfunction
+
+  function automatic int unsigned row_info_bits(dsn_cfg_t cfg);
+    return cfg.block_size - state_width(cfg);
+  endfunction
+
+  function automatic int unsigned groups_per_set(dsn_cfg_t cfg);
+    return (cfg.block_size + cfg.lanes - 1) / cfg.lanes;
+  endfunction
+
+  // Exponent of the field element that marks component position p
+  function automatic int unsigned position_exponent(dsn_cfg_t cfg, int unsigned position);
+    return bch_len(cfg) - 1 - position;
+  endfunction
+
+  // Line and frame geometry
+  localparam int unsigned WORD_W = 512;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned FRAME_ROWS = 4;
+  localparam int unsigned ROW_BYTES = 4080;
+  localparam int unsigned ROW_BITS = ROW_BYTES * 8;
+  localparam int unsigned FRAME_BITS = FRAME_ROWS * ROW_BITS;
+  localparam int unsigned FRAME_WORDS = FRAME_BITS / WORD_W;
+  localparam int unsigned OH_BYTES = 16;
+  localparam int unsigned INFO_BYTES = 3824;
+  localparam int unsigned INFO_BITS = INFO_BYTES * 8;
+  localparam int unsigned PARITY_BYTES = ROW_BYTES - INFO_BYTES;
+  localparam int unsigned PAYLOAD_WORDS = 238;
+  localparam int unsigned MF_FRAMES = 255;
+  localparam int unsigned SLOTS_PER_ROW = 64;
+  localparam int unsigned SLOTS_PER_FRAME = SLOTS_PER_ROW * FRAME_ROWS;
+  localparam int unsigned SLOT_INFO_BITS = 478;
+  localparam int unsigned SLOT_PARITY_BITS = 32;
+  localparam int unsigned BLOCKS_PER_MF = 128;
+
+  localparam int unsigned WORD_INDEX_W = $clog2(FRAME_WORDS);
+  localparam int unsigned FRAME_INDEX_W = $clog2(MF_FRAMES);
+  localparam int unsigned BLOCK_ROW_W = 9;
+  localparam int unsigned BLOCK_ID_W = 3;
+
+  // Frame alignment word, row 0 bytes 0 to 5
+  localparam int unsigned FAS_BITS = 48;
+  localparam logic [FAS_BITS-1:0] FAS_VALUE = 48'h28_28_28_F6_F6_F6;
+
+  // Overhead byte places in a frame row
+  localparam int unsigned OH_MFAS_BYTE = 6;
+  localparam int unsigned OH_MODE_BYTE = 7;
+  localparam int unsigned OH_COUNT_BYTE = 8;
+
+  // FEC modes on the line and in the registers
+  typedef enum logic {
+    MODE_STAIRCASE = 1'b0,
+    MODE_RS        = 1'b1
+  } fec_mode_e;
+
+  localparam logic [7:0] OH_MODE_STAIRCASE = 8'h00;
+  localparam logic [7:0] OH_MODE_RS = 8'hFF;
+
+  // Receive window memory
+  localparam int unsigned WIN_BANKS = 10;
+  localparam int unsigned WIN_ROWS = 256;
+  localparam int unsigned WIN_WORDS = WIN_BANKS * WIN_ROWS;
+  localparam int unsigned WIN_ADDR_W = $clog2(WIN_WORDS);
+  localparam int unsigned LATENCY_W = 13;
+  localparam int unsigned LATENCY_DEFAULT = 2541;
+  localparam int unsigned LATENCY_MIN = 1024;
+
+  // Window schedule
+  localparam int unsigned T_SCHED = 496;
+  localparam int unsigned T_ISSUE = 432;
+  localparam int unsigned C_WAIT = 128;
+  localparam int unsigned G_MAX = 384;
+  localparam int unsigned PASSES_DEFAULT = 4;
+  localparam int unsigned VETO_PASSES_DEFAULT = 2;
+  localparam int unsigned WORD_BIT_W = $clog2(WORD_W);
+
+  // Client tuser bits
+  localparam int unsigned TUSER_W = 4;
+  localparam int unsigned TUSER_UNCORRECTABLE = 0;
+  localparam int unsigned TUSER_UNPROTECTED = 1;
+  localparam int unsigned TUSER_RS_MODE = 2;
+  localparam int unsigned TUSER_FRAME_START = 3;
+
+  // Aligned receive word, from the aligner to the decode units
+  typedef struct packed {
+    logic                     valid;
+    logic [WORD_W-1:0]        data;
+    logic [WIN_ADDR_W-1:0]    addr;         // window address, valid words mod 2560
+    logic [WORD_INDEX_W-1:0]  word_index;
+    logic [FRAME_INDEX_W-1:0] frame_index;  // MFAS of the frame
+    logic                     mf_locked;
+    fec_mode_e                mode;         // receive mode of the frame
+    logic                     flush;        // pulse, may come without valid
+  } rx_word_t;
+
+  // Word leaving the window memory, to the deframer
+  typedef struct packed {
+    logic                     valid;
+    logic [WORD_W-1:0]        data;
+    logic [WORD_INDEX_W-1:0]  word_index;
+    logic [FRAME_INDEX_W-1:0] frame_index;
+    logic                     mf_locked;
+    fec_mode_e                mode;
+    logic                     early;        // left before its time
+  } dep_word_t;
+
+  // Transmit frame word, framer to encoders and back
+  typedef struct packed {
+    logic                     valid;
+    logic [WORD_W-1:0]        data;
+    logic [WORD_INDEX_W-1:0]  word_index;
+    logic [FRAME_INDEX_W-1:0] frame_index;
+    fec_mode_e                mode;         // applied mode of the frame
+    logic                     chain_start;  // frame 0 of the first staircase multiframe
+  } tx_word_t;
+
+  // Staircase block tag: block number in the multiframe, mod 8
+  localparam int unsigned BLOCK_TAG_W = 3;
+  localparam int unsigned STATE_W = 32;
+  localparam int unsigned BLOCK_SIZE = 510;
+  localparam int unsigned ARRIVAL_ROWS = 16;
+
+  // Complete row syndrome of one slot, arrival to store (row half of set j)
+  typedef struct packed {
+    logic                   valid;
+    logic [BLOCK_TAG_W-1:0] block;
+    logic [BLOCK_ROW_W-1:0] row;
+    logic [STATE_W-1:0]     state;
+  } row_syn_t;
+
+  // Column half of set j+1, built from the columns of block j
+  typedef struct packed {
+    logic                                  valid;
+    logic [BLOCK_TAG_W-1:0]                block;
+    logic [BLOCK_SIZE-1:0][STATE_W-1:0]    state;
+  } col_load_t;
+
+  // Block fully arrived (last parity of row 509)
+  typedef struct packed {
+    logic                   valid;
+    logic [BLOCK_TAG_W-1:0] block;
+  } blk_event_t;
+
+  // Row flags of a frozen block, decode core to deframer
+  typedef struct packed {
+    logic                   valid;
+    logic [BLOCK_TAG_W-1:0] block;
+    logic                   protected_block;
+    logic [BLOCK_SIZE-1:0]  bad_row;
+  } blk_flags_t;
+
+  // RS uncorrectable codewords of one frame row
+  typedef struct packed {
+    logic                     valid;
+    logic [FRAME_INDEX_W-1:0] frame_index;
+    logic [1:0]               frame_row;
+    logic                     decoded;
+    logic [15:0]              uncorrectable;
+  } rs_row_flag_t;
+
+  localparam int unsigned FLIP_GROUP = 48;
+
+  // One data flip, by window word address and bit
+  typedef struct packed {
+    logic                  valid;
+    logic [WIN_ADDR_W-1:0] addr;
+    logic [WORD_BIT_W-1:0] bit_index;
+  } flip_t;
+
+  // Committed flips, by the value the bit held before
+  typedef struct packed {
+    logic [5:0] ones;
+    logic [5:0] zeros;
+  } flip_count_t;
+
+  // Component decoder request and response
+  localparam int unsigned COMP_POS_W = 11;
+  localparam int unsigned DEC_TAG_W = 16;
+  localparam int unsigned BCH_SYN_W = 30;
+  localparam int unsigned BCH_T = 3;
+  localparam int unsigned BCH_LATENCY = 10;
+
+  typedef enum logic [2:0] {
+    DEC_ZERO      = 3'd0,
+    DEC_CORRECTED = 3'd1,
+    DEC_FAIL_LOCATOR = 3'd2,
+    DEC_FAIL_RANGE   = 3'd3,
+    DEC_FAIL_CHECK   = 3'd4
+  } dec_status_e;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [DEC_TAG_W-1:0] tag;
+    logic [BCH_SYN_W-1:0] syndrome;  // S5, S3, S1 from the top
+    logic [1:0]           parity;    // row half, column half
+  } bch_req_t;
+
+  typedef struct packed {
+    logic                                 valid;
+    logic [DEC_TAG_W-1:0]                 tag;
+    dec_status_e                          status;
+    logic [BCH_T-1:0]                     flip_valid;
+    logic [BCH_T-1:0][COMP_POS_W-1:0]     flip_position;
+  } bch_resp_t;
+
+  // Frame position of bit `column` of row slot `slot` (0 to 255) of a frame
+  function automatic logic [WORD_INDEX_W+WORD_BIT_W-1:0] slot_bit_position(
+      logic [7:0] slot, logic [8:0] column);
+    logic [1:0] frame_row;
+    logic [5:0] slot_in_row;
+    logic [17:0] bit_in_frame;
+    frame_row = slot[7:6];
+    slot_in_row = slot[5:0];
+    if (32'(column) < SLOT_INFO_BITS) begin
+      bit_in_frame = 18'(frame_row) * 18'(ROW_BITS) + 18'(slot_in_row) * 18'(SLOT_INFO_BITS)
+          + 18'(column);
+    end else begin
+      bit_in_frame = 18'(frame_row) * 18'(ROW_BITS) + 18'(INFO_BITS)
+          + 18'(slot_in_row) * 18'(SLOT_PARITY_BITS) + 18'(32'(column) - SLOT_INFO_BITS);
+    end
+    return bit_in_frame[16:0];
+  endfunction
+
+  // Register fields to the datapaths, raw, each unit shadows its own
+  typedef struct packed {
+    logic        tx_reset;
+    logic        rx_reset;
+    logic        loopback;
+    fec_mode_e   tx_mode;
+    logic [1:0]  rx_force;
+    logic [3:0]  passes;
+    logic [3:0]  veto_passes;
+    logic [LATENCY_W-1:0] latency;
+    logic [19:0] sd_threshold;
+    logic [7:0]  sd_frames;
+    logic [15:0] errins_rate;
+    logic        errins_enable;
+  } dsn_ctrl_t;
+
+  // Events and levels from the datapaths to the monitor
+  typedef struct packed {
+    logic        in_frame;
+    logic        lof;
+    logic        mf_locked;
+    fec_mode_e   rx_mode;
+    fec_mode_e   tx_announced;
+    fec_mode_e   tx_applied;
+    logic        oof_event;
+    logic        lof_event;
+    logic        mf_lost_event;
+    logic        rx_mode_event;
+    logic        frame_event;     // frame start at the window input
+    flip_count_t flips;           // committed data flips
+    logic [9:0]  uncorr_rows;     // rows flagged at a freeze
+    logic [4:0]  uncorr_cw;       // RS codewords found uncorrectable
+    logic        overrun_event;
+    logic        early_event;
+    logic        fill_event;      // one fill word sent
+    logic        tx_frame_event;
+    logic        dec_active;      // decoder clocks enabled this cycle
+  } dsn_event_t;
+
+  // APB4 completer
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef struct packed {
+    logic                    psel;
+    logic                    penable;
+    logic                    pwrite;
+    logic [APB_ADDR_W-1:0]   paddr;
+    logic [APB_DATA_W-1:0]   pwdata;
+    logic [APB_DATA_W/8-1:0] pstrb;
+    logic [2:0]              pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                  pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pslverr;
+  } apb_resp_t;
+
+endpackage
