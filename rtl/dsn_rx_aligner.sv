@@ -1,0 +1,566 @@
+// Receive frame aligner. We look for the alignment word at all 512 bit offsets of the
+// last two valid line words, confirm a candidate one frame later, and then shift every
+// valid line word into a frame-aligned word, descramble it and tag it with its window
+// address, frame position, multiframe index and mode. A new frame position or a lost
+// multiframe lock sends a flush pulse along with the first word that follows it.
+module dsn_rx_aligner
+  import dsn_fec_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // The aligner has no build-time options
+    parameter dsn_cfg_t CFG = DSN_CFG,
+    // verilator lint_on UNUSEDPARAM
+    parameter type rx_word_t = dsn_fec_pkg::rx_word_t
+) (
+    input  logic                  clk,
+    // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic                  rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                  line_valid_i,
+    input  logic     [WORD_W-1:0] line_data_i,
+    input  logic     [       1:0] force_mode_i,
+    output rx_word_t              word_o,
+    output logic                  in_frame_o,
+    output logic                  lof_o,
+    output logic                  mf_locked_o,
+    output logic                  oof_event_o,
+    output logic                  lof_event_o,
+    output logic                  mf_lost_event_o,
+    output logic                  mode_event_o
+);
+
+  localparam int unsigned SHIFT_W = $clog2(WORD_W);
+  localparam int unsigned LAST_WORD = FRAME_WORDS - 1;
+  localparam int unsigned LAST_MFAS = MF_FRAMES - 1;
+  localparam int unsigned FAS_TOLERANCE = 3;
+  localparam int unsigned OOF_BAD_FRAMES = 5;
+  localparam int unsigned LOF_WORDS = 16 * FRAME_WORDS;
+  localparam int unsigned LOF_CLEAR_FRAMES = 16;
+  localparam int unsigned MF_MISSES = 5;
+  localparam int unsigned VOTE_W = 8;
+  localparam int unsigned MODE_VOTE_BITS = 4;
+  localparam int unsigned LOF_COUNT_W = $clog2(LOF_WORDS + 1);
+  localparam int unsigned FAS_ERR_W = $clog2(FAS_BITS + 1);
+  localparam logic [1:0] FORCE_STAIRCASE = 2'd2;
+  localparam logic [1:0] FORCE_RS = 2'd3;
+
+  typedef logic [WORD_INDEX_W-1:0] index_t;
+  typedef logic [FRAME_INDEX_W-1:0] mfas_t;
+
+  function automatic index_t next_index(index_t index);
+    return (index == index_t'(LAST_WORD)) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic mfas_t next_mfas(mfas_t mfas);
+    return (mfas >= mfas_t'(LAST_MFAS)) ? '0 : mfas + 1'b1;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] lowest_set(logic [WORD_W-1:0] bits);
+    logic [SHIFT_W-1:0] index;
+    index = '0;
+    for (int j = WORD_W - 1; j >= 0; j--) begin
+      if (bits[j]) begin
+        index = SHIFT_W'(j);
+      end
+    end
+    return index;
+  endfunction
+
+  // Input register
+  logic              in_valid;
+  logic [WORD_W-1:0] in_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= line_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_data <= line_data_i;
+  end
+
+  // Last two valid words
+  logic              pair_valid;
+  logic [WORD_W-1:0] newer;
+  logic [WORD_W-1:0] older;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+    end else begin
+      pair_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      newer <= in_data;
+      older <= newer;
+    end
+  end
+
+  // Search
+  logic [  WORD_W-1:0] match;
+  logic                match_valid;
+  logic [2*WORD_W-2:0] match_window;
+
+  dsn_rx_align_match u_match (
+      .clk(clk),
+      .window_i({newer, older}),
+      .match_o(match)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_valid <= 1'b0;
+    end else begin
+      match_valid <= pair_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    match_window <= {newer, older[WORD_W-1:1]};
+  end
+
+  // Frame state
+  logic                     have_position;
+  logic   [    SHIFT_W-1:0] position;
+  logic                     in_frame;
+  logic                     candidate_valid;
+  logic   [    SHIFT_W-1:0] candidate;
+  index_t                   candidate_age;
+  logic   [            2:0] bad_fas;
+  logic   [LOF_COUNT_W-1:0] oof_words;
+  logic   [            4:0] good_frames;
+  logic                     lof;
+  index_t                   last_index;
+
+  logic                     any_match;
+  logic   [    SHIFT_W-1:0] lowest_match;
+  logic                     confirm;
+  logic                     same_position;
+  index_t                   this_index;
+  logic                     fas_check;
+  logic                     fas_good;
+
+  assign any_match = |match;
+  assign lowest_match = lowest_set(match);
+  assign this_index = next_index(last_index);
+  assign confirm = match_valid && !in_frame && candidate_valid
+      && (candidate_age == index_t'(LAST_WORD)) && match[candidate];
+  assign same_position = have_position && (candidate == position) && (this_index == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_position   <= 1'b0;
+      position        <= '0;
+      in_frame        <= 1'b0;
+      candidate_valid <= 1'b0;
+      candidate       <= '0;
+      candidate_age   <= '0;
+      bad_fas         <= '0;
+      oof_words       <= '0;
+      good_frames     <= '0;
+      lof             <= 1'b1;
+      last_index      <= index_t'(LAST_WORD);
+      oof_event_o     <= 1'b0;
+      lof_event_o     <= 1'b0;
+    end else begin
+      oof_event_o <= 1'b0;
+      lof_event_o <= 1'b0;
+
+      // Candidate search and confirmation
+      if (match_valid && !in_frame) begin
+        if (confirm) begin
+          candidate_valid <= 1'b0;
+          in_frame        <= 1'b1;
+          bad_fas         <= '0;
+          have_position   <= 1'b1;
+          position        <= candidate;
+        end else if (candidate_valid && candidate_age != index_t'(LAST_WORD)) begin
+          candidate_age <= candidate_age + 1'b1;
+        end else begin
+          candidate_valid <= any_match;
+          candidate       <= lowest_match;
+          candidate_age   <= '0;
+        end
+      end
+      if (in_frame) begin
+        candidate_valid <= 1'b0;
+      end
+
+      // Frame position of the word entering the shifter
+      if (match_valid && (have_position || confirm)) begin
+        last_index <= (confirm && !same_position) ? '0 : this_index;
+      end
+
+      // In-frame check of the alignment word
+      if (fas_check && in_frame) begin
+        if (fas_good) begin
+          bad_fas <= '0;
+        end else if (bad_fas == 3'(OOF_BAD_FRAMES - 1)) begin
+          in_frame    <= 1'b0;
+          bad_fas     <= '0;
+          oof_event_o <= 1'b1;
+        end else begin
+          bad_fas <= bad_fas + 1'b1;
+        end
+      end
+
+      // Loss of frame
+      if (in_frame) begin
+        oof_words <= '0;
+        if (fas_check && lof) begin
+          if (good_frames == 5'(LOF_CLEAR_FRAMES - 1)) begin
+            lof <= 1'b0;
+            good_frames <= '0;
+          end else begin
+            good_frames <= good_frames + 1'b1;
+          end
+        end
+      end else begin
+        good_frames <= '0;
+        if (match_valid && !lof) begin
+          if (oof_words == LOF_COUNT_W'(LOF_WORDS - 1)) begin
+            lof         <= 1'b1;
+            lof_event_o <= 1'b1;
+            oof_words   <= '0;
+          end else begin
+            oof_words <= oof_words + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Shift stage inputs
+  logic                  s3_valid;
+  logic                  s3_flush;
+  logic                  s3_checked;
+  index_t                s3_index;
+  logic   [2*WORD_W-2:0] s3_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid   <= 1'b0;
+      s3_flush   <= 1'b0;
+      s3_checked <= 1'b0;
+      s3_index   <= '0;
+    end else begin
+      s3_valid   <= match_valid && (have_position || confirm);
+      s3_flush   <= confirm && !same_position;
+      s3_checked <= confirm || in_frame;
+      s3_index   <= (confirm && !same_position) ? '0 : this_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_window <= match_window;
+  end
+
+  // Shifter
+  logic                s4_valid;
+  logic                s4_flush;
+  logic                s4_checked;
+  index_t              s4_index;
+  logic                s4_first;
+  logic   [WORD_W-1:0] aligned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid   <= 1'b0;
+      s4_flush   <= 1'b0;
+      s4_checked <= 1'b0;
+      s4_index   <= '0;
+      s4_first   <= 1'b0;
+    end else begin
+      s4_valid   <= s3_valid;
+      s4_flush   <= s3_flush;
+      s4_checked <= s3_checked;
+      s4_index   <= s3_index;
+      s4_first   <= s3_index == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    aligned <= WORD_W'(s3_window >> position);
+  end
+
+  // Alignment word errors, judged on the word before descrambling
+  logic [FAS_ERR_W-1:0] fas_errors;
+
+  always_comb begin
+    fas_errors = '0;
+    for (int i = 0; i < FAS_BITS; i++) begin
+      fas_errors = fas_errors + FAS_ERR_W'(aligned[i] ^ FAS_VALUE[i]);
+    end
+  end
+
+  // Descrambler
+  logic                s5_valid;
+  logic                s5_flush;
+  logic                s5_checked;
+  index_t              s5_index;
+  logic                s5_fas_good;
+  logic   [WORD_W-1:0] s5_data;
+
+  dsn_rx_align_descrambler u_descrambler (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_i(s4_valid),
+      .first_i(s4_first),
+      .data_i(aligned),
+      .data_o(s5_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid    <= 1'b0;
+      s5_flush    <= 1'b0;
+      s5_checked  <= 1'b0;
+      s5_index    <= '0;
+      s5_fas_good <= 1'b0;
+    end else begin
+      s5_valid    <= s4_valid;
+      s5_flush    <= s4_flush;
+      s5_checked  <= s4_checked;
+      s5_index    <= s4_index;
+      s5_fas_good <= fas_errors <= FAS_ERR_W'(FAS_TOLERANCE);
+    end
+  end
+
+  assign fas_check = s5_valid && s5_checked && (s5_index == '0);
+  assign fas_good  = s5_fas_good;
+
+  // Multiframe lock and mode vote
+  logic                   frame_start;
+  mfas_t                  mfas;
+  logic                   vote_rs;
+  logic                   mf_locked;
+  mfas_t                  mf_index;
+  logic      [       2:0] mf_misses;
+  logic                   last_mfas_valid;
+  mfas_t                  last_mfas;
+  logic      [VOTE_W-1:0] votes_rs;
+  logic      [VOTE_W-1:0] votes_staircase;
+  fec_mode_e              mode;
+
+  logic                   locked_next;
+  mfas_t                  index_next;
+  logic                   lost;
+  logic                   boundary;
+  fec_mode_e              mode_next;
+  fec_mode_e              mode_decided;
+  logic                   base_locked;
+  logic                   base_last_valid;
+
+  assign frame_start = s5_valid && (s5_index == '0);
+  assign mfas = s5_data[8*OH_MFAS_BYTE+:8];
+  assign vote_rs = $countones(s5_data[8*OH_MODE_BYTE+:8]) >= MODE_VOTE_BITS;
+
+  // A flush travelling with this word clears the lock state first
+  assign base_locked = mf_locked && !s5_flush;
+  assign base_last_valid = last_mfas_valid && !s5_flush;
+
+  always_comb begin
+    lost        = 1'b0;
+    locked_next = base_locked;
+    index_next  = mf_index;
+    if (frame_start) begin
+      if (base_locked) begin
+        index_next = next_mfas(mf_index);
+        if (mfas != index_next && mf_misses == 3'(MF_MISSES - 1)) begin
+          lost        = 1'b1;
+          locked_next = 1'b0;
+        end
+      end else if (s5_checked && base_last_valid && mfas < mfas_t'(MF_FRAMES) && mfas == next_mfas(
+              last_mfas
+          )) begin
+        locked_next = 1'b1;
+        index_next  = mfas;
+      end
+    end
+  end
+
+  assign boundary = frame_start && locked_next && (index_next == '0);
+
+  always_comb begin
+    mode_decided = mode;
+    if (force_mode_i == FORCE_STAIRCASE) begin
+      mode_decided = MODE_STAIRCASE;
+    end else if (force_mode_i == FORCE_RS) begin
+      mode_decided = MODE_RS;
+    end else if (votes_rs > votes_staircase) begin
+      mode_decided = MODE_RS;
+    end else if (votes_rs < votes_staircase) begin
+      mode_decided = MODE_STAIRCASE;
+    end
+  end
+
+  always_comb begin
+    mode_next = s5_flush ? MODE_STAIRCASE : mode;
+    if (lost) begin
+      mode_next = MODE_STAIRCASE;
+    end else if (boundary && !s5_flush) begin
+      mode_next = mode_decided;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_locked       <= 1'b0;
+      mf_index        <= '0;
+      mf_misses       <= '0;
+      last_mfas_valid <= 1'b0;
+      last_mfas       <= '0;
+      votes_rs        <= '0;
+      votes_staircase <= '0;
+      mode            <= MODE_STAIRCASE;
+      mf_lost_event_o <= 1'b0;
+      mode_event_o    <= 1'b0;
+    end else begin
+      mf_lost_event_o <= lost;
+      mode_event_o    <= s5_valid && (mode_next != mode);
+      mode            <= mode_next;
+      mf_locked       <= locked_next;
+      mf_index        <= index_next;
+
+      if (s5_flush) begin
+        mf_misses       <= '0;
+        last_mfas_valid <= 1'b0;
+        votes_rs        <= '0;
+        votes_staircase <= '0;
+      end
+
+      if (frame_start) begin
+        if (base_locked && !lost) begin
+          mf_misses <= (mfas == index_next) ? '0 : mf_misses + 1'b1;
+        end else begin
+          mf_misses <= '0;
+        end
+
+        if (!locked_next) begin
+          last_mfas       <= mfas;
+          last_mfas_valid <= s5_checked;
+          votes_rs        <= '0;
+          votes_staircase <= '0;
+        end else if (boundary) begin
+          votes_rs        <= VOTE_W'(vote_rs);
+          votes_staircase <= VOTE_W'(!vote_rs);
+        end else begin
+          votes_rs        <= votes_rs + VOTE_W'(vote_rs);
+          votes_staircase <= votes_staircase + VOTE_W'(!vote_rs);
+        end
+      end
+    end
+  end
+
+  // Window address
+  logic [WIN_ADDR_W-1:0] addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr <= '0;
+    end else if (s5_valid) begin
+      addr <= (addr == WIN_ADDR_W'(WIN_WORDS - 1)) ? '0 : addr + 1'b1;
+    end
+  end
+
+  // Output word
+  logic                       out_valid;
+  logic                       out_flush;
+  logic      [WIN_ADDR_W-1:0] out_addr;
+  index_t                     out_index;
+  mfas_t                      out_frame;
+  logic                       out_locked;
+  fec_mode_e                  out_mode;
+  logic      [    WORD_W-1:0] out_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      out_flush  <= 1'b0;
+      out_addr   <= '0;
+      out_index  <= '0;
+      out_frame  <= '0;
+      out_locked <= 1'b0;
+      out_mode   <= MODE_STAIRCASE;
+    end else begin
+      out_valid  <= s5_valid;
+      out_flush  <= s5_valid && (s5_flush || lost);
+      out_addr   <= addr;
+      out_index  <= s5_index;
+      out_frame  <= locked_next ? index_next : '0;
+      out_locked <= locked_next;
+      out_mode   <= mode_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_data <= s5_data;
+  end
+
+  always_comb begin
+    word_o             = '0;
+    word_o.valid       = out_valid;
+    word_o.data        = out_data;
+    word_o.addr        = out_addr;
+    word_o.word_index  = out_index;
+    word_o.frame_index = out_frame;
+    word_o.mf_locked   = out_locked;
+    word_o.mode        = out_mode;
+    word_o.flush       = out_flush;
+  end
+
+  assign in_frame_o  = in_frame;
+  assign lof_o       = lof;
+  assign mf_locked_o = mf_locked;
+
+`ifndef SYNTHESIS
+  a_flush_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n) word_o.flush |-> word_o.valid);
+
+  index_t previous_index;
+  logic   previous_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_seen  <= 1'b0;
+      previous_index <= '0;
+    end else if (s5_valid) begin
+      previous_seen  <= 1'b1;
+      previous_index <= s5_index;
+    end
+  end
+
+  a_index_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5_valid && previous_seen && !s5_flush |-> s5_index == next_index(
+      previous_index
+  ));
+
+  a_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> 32'(s4_index) <= LAST_WORD);
+
+  a_confirm_out_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) confirm |-> !in_frame);
+
+  a_check_in_frame_only :
+  assert property (@(posedge clk) disable iff (!rst_n) fas_check && in_frame |-> !confirm);
+
+  a_locked_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_locked |-> 32'(mf_index) <= LAST_MFAS);
+
+  a_mode_steady_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && s5_valid && s5_index != '0 && !s5_flush |-> mode_next == mode);
+
+  a_addr_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) s5_valid |-> 32'(addr) < WIN_WORDS);
+`endif
+
+endmodule
