@@ -1,0 +1,354 @@
+// Staircase encoder on the transmit frame stream. Every staircase row takes its 32
+// parity bits from the syndrome of its information bits and the column state of the
+// previous block, which we build in flops while that block streams, parity columns
+// included. Parities wait in a small buffer until the parity lanes of their frame row
+// pass the output stage. Words of other modes pass through unchanged.
+module dsn_sc_encoder
+  import dsn_fec_pkg::*;
+  import dsn_sc_seg_pkg::*;
+#(
+    parameter dsn_cfg_t CFG = DSN_CFG,
+    parameter type tx_word_t = dsn_fec_pkg::tx_word_t
+) (
+    input  logic     clk,
+    // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic     rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  tx_word_t in_i,
+    output tx_word_t out_o
+);
+
+  import dsn_sc_tables_pkg::*;
+
+  // Cycles from in_i to out_o
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned DELAY = LATENCY - 1;
+  // Only the first two segments of a word can hold column 477
+  localparam int unsigned CLOSES = 2;
+  localparam int unsigned INFO_COLUMNS = SLOT_INFO_BITS;
+  localparam int unsigned CHECK_COLUMN = SC_SYN_W;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SC_SLOT_W-1:0] slot;
+    logic                 buffer;
+    syn_t                 weight;
+    syn_t                 syn;
+    syn_t                 column_syn;
+    logic                 column_parity;
+    logic                 info_parity;
+  } target_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic                        buffer;
+    syn_t                        weight;
+    logic [SLOT_PARITY_BITS-1:0] bits;
+  } row_parity_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SC_SLOT_W-1:0] slot;
+    logic                 parity;
+    syn_t                 syn;
+  } carry_t;
+
+  // Word delay line
+  logic     [DELAY-1:0] valid_q;
+  tx_word_t [DELAY-1:0] word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[DELAY-2:0], in_i.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    word_q[0] <= in_i;
+    for (int unsigned i = 1; i < DELAY; i++) begin
+      word_q[i] <= word_q[i-1];
+    end
+  end
+
+  // Segment syndromes
+  logic                                       seg_valid;
+  logic                                       seg_chain;
+  segment_t [SC_SEGMENTS-1:0]                 segment;
+  lane_t    [   SC_LANES-1:0]                 lane;
+  logic     [            1:0]                 block_start;
+  column_t  [            1:0][BLOCK_SIZE-1:0] seg_column;
+
+  dsn_sc_seg_syndrome #(
+      .CFG(CFG),
+      .side_t(logic),
+      .LANE_COLUMNS(1'b0)
+  ) u_seg_syndrome (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_i(in_i.valid && (in_i.mode == MODE_STAIRCASE)),
+      .data_i(in_i.data),
+      .word_index_i(in_i.word_index),
+      .frame_index_i(in_i.frame_index),
+      .side_i(in_i.chain_start && (in_i.word_index == '0)),
+      .valid_o(seg_valid),
+      .side_o(seg_chain),
+      .segment_o(segment),
+      .lane_o(lane),
+      .block_start_o(block_start),
+      .column_o(seg_column)
+  );
+
+  // Column state of the block being built and of the one before
+  column_t [1:0][BLOCK_SIZE-1:0] column_q;
+  logic    [1:0]                 column_zero_q;
+  logic    [1:0]                 column_zero;
+  logic                          chain_now;
+  logic                          chain_previous;
+
+  // A chain start reads the block before it as zeros from its first word on
+  assign chain_now      = seg_valid && seg_chain;
+  assign chain_previous = ~segment[0].block[0];
+  assign column_zero[0] = column_zero_q[0] || (chain_now && !chain_previous);
+  assign column_zero[1] = column_zero_q[1] || (chain_now && chain_previous);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_zero_q <= '1;
+    end else begin
+      for (int unsigned g = 0; g < 2; g++) begin
+        if (block_start[g]) begin
+          column_zero_q[g] <= 1'b0;
+        end else if (chain_now && (chain_previous == 1'(g))) begin
+          column_zero_q[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Information syndrome of a slot that started in the previous word
+  carry_t carry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q <= '0;
+    end else if (seg_valid) begin
+      carry_q.valid <= 1'b0;
+      for (int unsigned k = 0; k < SC_SEGMENTS; k++) begin
+        if (segment[k].valid && !segment[k].last) begin
+          carry_q.valid  <= 1'b1;
+          carry_q.slot   <= segment[k].slot;
+          carry_q.parity <= segment[k].parity;
+          carry_q.syn    <= segment[k].syn;
+        end
+      end
+    end
+  end
+
+  // Target syndromes of the rows that close in this word
+  target_t [CLOSES-1:0] target;
+  target_t [CLOSES-1:0] target_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < CLOSES; k++) begin
+      logic    previous;
+      column_t column;
+      syn_t    info_syn;
+      logic    info_parity;
+      previous = ~segment[k].block[0];
+      column   = '0;
+      for (int unsigned c = 0; c < BLOCK_SIZE; c++) begin
+        if (segment[k].row == SC_ROW_W'(c)) begin
+          column = column_q[previous][c];
+        end
+      end
+      if (column_zero[previous]) begin
+        column = '0;
+      end
+      info_syn    = segment[k].syn;
+      info_parity = segment[k].parity;
+      if (!segment[k].first) begin
+        info_syn    = info_syn ^ carry_q.syn;
+        info_parity = info_parity ^ carry_q.parity;
+      end
+      target[k].valid         = seg_valid && segment[k].valid && segment[k].last;
+      target[k].slot          = segment[k].slot;
+      target[k].buffer        = segment[k].block[0];
+      target[k].weight        = segment[k].weight;
+      target[k].syn           = info_syn;
+      target[k].column_syn    = column[SC_SYN_W-1:0];
+      target[k].column_parity = column[CHECK_COLUMN];
+      target[k].info_parity   = info_parity;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+    end else begin
+      target_q <= target;
+    end
+  end
+
+  // Parity bits from the target syndromes
+  row_parity_t [CLOSES-1:0] row_parity;
+  row_parity_t [CLOSES-1:0] row_parity_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < CLOSES; k++) begin
+      syn_t syn;
+      syn_t bch;
+      syn = target_q[k].syn ^ target_q[k].column_syn;
+      bch = '0;
+      for (int unsigned b = 0; b < SC_SYN_W; b++) begin
+        if (syn[b]) begin
+          bch = bch ^ SC_PARITY_MAP[b];
+        end
+      end
+      row_parity[k].valid  = target_q[k].valid;
+      row_parity[k].buffer = target_q[k].buffer;
+      row_parity[k].weight = target_q[k].weight;
+      row_parity[k].bits   = {target_q[k].info_parity ^ (^bch), target_q[k].column_parity, bch};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_parity_q <= '0;
+    end else begin
+      row_parity_q <= row_parity;
+    end
+  end
+
+  // Parity buffer, placed by lane so that each lane reads one of four entries
+  logic [SC_LANES-1:0][SC_LANE_DEPTH-1:0][SLOT_PARITY_BITS-1:0] parity_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < CLOSES; k++) begin
+      if (target_q[k].valid) begin
+        parity_q[slot_lane(target_q[k].slot)][slot_depth(target_q[k].slot)] <= row_parity[k].bits;
+      end
+    end
+  end
+
+  // Column update: information columns from the word, parity columns from the rows
+  always_ff @(posedge clk) begin
+    for (int unsigned g = 0; g < 2; g++) begin
+      for (int unsigned c = 0; c < INFO_COLUMNS; c++) begin
+        column_q[g][c] <= (block_start[g] ? '0 : column_q[g][c]) ^ seg_column[g][c];
+      end
+      for (int unsigned t = 0; t < SLOT_PARITY_BITS; t++) begin
+        column_t update;
+        update = '0;
+        for (int unsigned k = 0; k < CLOSES; k++) begin
+          if (row_parity_q[k].valid && (row_parity_q[k].buffer == 1'(g)) && row_parity_q[k].bits[t])
+          begin
+            update = update ^ {1'b1, row_parity_q[k].weight};
+          end
+        end
+        column_q[g][INFO_COLUMNS+t] <= (block_start[g] ? '0 : column_q[g][INFO_COLUMNS+t]) ^ update;
+      end
+    end
+  end
+
+  // Output with the parity lanes filled in
+  tx_word_t out_next;
+
+  always_comb begin
+    out_next       = word_q[DELAY-1];
+    out_next.valid = valid_q[DELAY-1];
+    for (int unsigned l = 0; l < SC_LANES; l++) begin
+      if (lane[l].valid) begin
+        out_next.data[SLOT_PARITY_BITS*l+:SLOT_PARITY_BITS] = parity_q[l][slot_depth(lane[l].slot)];
+      end
+    end
+  end
+
+  logic     out_valid_q;
+  tx_word_t out_fields_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_next.valid;
+    end
+  end
+
+
+  always_ff @(posedge clk) begin
+    out_fields_q <= out_next;
+  end
+
+  always_comb begin
+    out_o       = out_fields_q;
+    out_o.valid = out_valid_q;
+  end
+
+`ifndef SYNTHESIS
+  // The slot closing in segment 0 is the one carried from the previous word
+  property p_carry_matches;
+    @(posedge clk) disable iff (!rst_n)
+    seg_valid && segment[0].valid && !segment[0].first |->
+        carry_q.valid && (carry_q.slot == segment[0].slot);
+  endproperty
+  a_carry_matches :
+  assert property (p_carry_matches);
+
+  // Every parity lane is written before it is read
+  logic [SC_LANES-1:0][SC_LANE_DEPTH-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < SC_LANES; l++) begin
+        if (lane[l].valid) begin
+          written_q[l][slot_depth(lane[l].slot)] <= 1'b0;
+        end
+      end
+      for (int unsigned k = 0; k < CLOSES; k++) begin
+        if (target_q[k].valid) begin
+          written_q[slot_lane(target_q[k].slot)][slot_depth(target_q[k].slot)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < SC_LANES; l++) begin : g_lane_checks
+    a_lane_place :
+    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> slot_lane(
+        lane[l].slot
+    ) == SC_LANE_W'(unsigned'(l)));
+    a_lane_written :
+    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> written_q[l][slot_depth(
+        lane[l].slot
+    )]);
+  end
+
+  // Two rows closing in one word are different slots
+  a_two_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_q[0].valid && target_q[1].valid |-> target_q[0].slot != target_q[1].slot);
+
+  // Fixed latency, once the pipeline holds only words from after reset
+  logic [LATENCY-1:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[LATENCY-2:0], 1'b1};
+    end
+  end
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q[LATENCY-1] |-> out_o.valid == $past(
+      in_i.valid, LATENCY
+  ));
+`endif
+
+endmodule
