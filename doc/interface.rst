@@ -785,7 +785,8 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
    * - 8
      - Receive mode changed
 
-``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit, registered.
+``irq_o`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
+registered, so it follows the registers by one cycle.
 
 Signal degrade is raised when SD_FRAMES frame times in a row have more than
 SD_THRESHOLD corrected bits, and cleared when SD_FRAMES frame times in a row

@@ -45,7 +45,8 @@ package dsn_fec_pkg;
   localparam dsn_cfg_t DSN_CFG = DSN_CFG_FULL;
 `endif
 
-  // Derived code sizes
+  // Derived code sizes. Each reads only some fields of the struct.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned comp_len(dsn_cfg_t cfg);
     return 2 * cfg.block_size;
   endfunction
@@ -69,6 +70,8 @@ package dsn_fec_pkg;
   function automatic int unsigned groups_per_set(dsn_cfg_t cfg);
     return (cfg.block_size + cfg.lanes - 1) / cfg.lanes;
   endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
 
   // Exponent of the field element that marks component position p
   function automatic int unsigned position_exponent(dsn_cfg_t cfg, int unsigned position);
@@ -98,7 +101,6 @@ package dsn_fec_pkg;
   localparam int unsigned WORD_INDEX_W = $clog2(FRAME_WORDS);
   localparam int unsigned FRAME_INDEX_W = $clog2(MF_FRAMES);
   localparam int unsigned BLOCK_ROW_W = 9;
-  localparam int unsigned BLOCK_ID_W = 3;
 
   // Frame alignment word, row 0 bytes 0 to 5
   localparam int unsigned FAS_BITS = 48;
@@ -126,6 +128,9 @@ package dsn_fec_pkg;
   localparam int unsigned LATENCY_W = 13;
   localparam int unsigned LATENCY_DEFAULT = 2541;
   localparam int unsigned LATENCY_MIN = 1024;
+
+  // Receive delay outside the window: aligner 7 cycles, deframer 5
+  localparam int unsigned D_RX = 12;
 
   // Window schedule
   localparam int unsigned T_SCHED = 496;
@@ -270,17 +275,17 @@ package dsn_fec_pkg;
       logic [7:0] slot, logic [8:0] column);
     logic [1:0] frame_row;
     logic [5:0] slot_in_row;
-    logic [17:0] bit_in_frame;
+    logic [16:0] bit_in_frame;
     frame_row = slot[7:6];
     slot_in_row = slot[5:0];
     if (32'(column) < SLOT_INFO_BITS) begin
-      bit_in_frame = 18'(frame_row) * 18'(ROW_BITS) + 18'(slot_in_row) * 18'(SLOT_INFO_BITS)
-          + 18'(column);
+      bit_in_frame = 17'(frame_row) * 17'(ROW_BITS) + 17'(slot_in_row) * 17'(SLOT_INFO_BITS)
+          + 17'(column);
     end else begin
-      bit_in_frame = 18'(frame_row) * 18'(ROW_BITS) + 18'(INFO_BITS)
-          + 18'(slot_in_row) * 18'(SLOT_PARITY_BITS) + 18'(32'(column) - SLOT_INFO_BITS);
+      bit_in_frame = 17'(frame_row) * 17'(ROW_BITS) + 17'(INFO_BITS)
+          + 17'(slot_in_row) * 17'(SLOT_PARITY_BITS) + 17'(32'(column) - SLOT_INFO_BITS);
     end
-    return bit_in_frame[16:0];
+    return bit_in_frame;
   endfunction
 
   // Register fields to the datapaths, raw, each unit shadows its own
