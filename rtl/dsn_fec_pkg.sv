@@ -3,11 +3,11 @@ package dsn_fec_pkg;
 
   // Build configuration
   typedef struct packed {
-    int unsigned block_size;    // rows and columns of a staircase block
-    int unsigned field_degree;  // m of GF(2^m) for the component code
-    int unsigned t;             // correctable errors per component
-    int unsigned lanes;         // component decoders, also store lanes
-    bit          rs_enable;     // RS(255,239) codec built in
+    int unsigned block_size;      // rows and columns of a staircase block
+    int unsigned field_degree;    // m of GF(2^m) for the component code
+    int unsigned t;               // correctable errors per component
+    int unsigned lanes;           // component decoders, also store lanes
+    bit          rs_enable;       // RS(255,239) codec built in
     bit          err_ins_enable;  // transmit error inserter built in
   } dsn_cfg_t;
 
@@ -197,9 +197,9 @@ package dsn_fec_pkg;
 
   // Column half of set j+1, built from the columns of block j
   typedef struct packed {
-    logic                                  valid;
-    logic [BLOCK_TAG_W-1:0]                block;
-    logic [BLOCK_SIZE-1:0][STATE_W-1:0]    state;
+    logic                               valid;
+    logic [BLOCK_TAG_W-1:0]             block;
+    logic [BLOCK_SIZE-1:0][STATE_W-1:0] state;
   } col_load_t;
 
   // Block fully arrived (last parity of row 509)
@@ -248,8 +248,8 @@ package dsn_fec_pkg;
   localparam int unsigned BCH_LATENCY = 10;
 
   typedef enum logic [2:0] {
-    DEC_ZERO      = 3'd0,
-    DEC_CORRECTED = 3'd1,
+    DEC_ZERO         = 3'd0,
+    DEC_CORRECTED    = 3'd1,
     DEC_FAIL_LOCATOR = 3'd2,
     DEC_FAIL_RANGE   = 3'd3,
     DEC_FAIL_CHECK   = 3'd4
@@ -263,20 +263,20 @@ package dsn_fec_pkg;
   } bch_req_t;
 
   typedef struct packed {
-    logic                                 valid;
-    logic [DEC_TAG_W-1:0]                 tag;
-    dec_status_e                          status;
-    logic [BCH_T-1:0]                     flip_valid;
-    logic [BCH_T-1:0][COMP_POS_W-1:0]     flip_position;
+    logic                             valid;
+    logic [DEC_TAG_W-1:0]             tag;
+    dec_status_e                      status;
+    logic [BCH_T-1:0]                 flip_valid;
+    logic [BCH_T-1:0][COMP_POS_W-1:0] flip_position;
   } bch_resp_t;
 
   // Frame position of bit `column` of row slot `slot` (0 to 255) of a frame
-  function automatic logic [WORD_INDEX_W+WORD_BIT_W-1:0] slot_bit_position(
-      logic [7:0] slot, logic [8:0] column);
-    logic [1:0] frame_row;
-    logic [5:0] slot_in_row;
+  function automatic logic [WORD_INDEX_W+WORD_BIT_W-1:0] slot_bit_position(logic [7:0] slot,
+                                                                           logic [8:0] column);
+    logic [ 1:0] frame_row;
+    logic [ 5:0] slot_in_row;
     logic [16:0] bit_in_frame;
-    frame_row = slot[7:6];
+    frame_row   = slot[7:6];
     slot_in_row = slot[5:0];
     if (32'(column) < SLOT_INFO_BITS) begin
       bit_in_frame = 17'(frame_row) * 17'(ROW_BITS) + 17'(slot_in_row) * 17'(SLOT_INFO_BITS)
@@ -290,18 +290,18 @@ package dsn_fec_pkg;
 
   // Register fields to the datapaths, raw, each unit shadows its own
   typedef struct packed {
-    logic        tx_reset;
-    logic        rx_reset;
-    logic        loopback;
-    fec_mode_e   tx_mode;
-    logic [1:0]  rx_force;
-    logic [3:0]  passes;
-    logic [3:0]  veto_passes;
+    logic                 tx_reset;
+    logic                 rx_reset;
+    logic                 loopback;
+    fec_mode_e            tx_mode;
+    logic [1:0]           rx_force;
+    logic [3:0]           passes;
+    logic [3:0]           veto_passes;
     logic [LATENCY_W-1:0] latency;
-    logic [19:0] sd_threshold;
-    logic [7:0]  sd_frames;
-    logic [15:0] errins_rate;
-    logic        errins_enable;
+    logic [19:0]          sd_threshold;
+    logic [7:0]           sd_frames;
+    logic [15:0]          errins_rate;
+    logic                 errins_enable;
   } dsn_ctrl_t;
 
   // Events and levels from the datapaths to the monitor

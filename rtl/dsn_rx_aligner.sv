@@ -52,8 +52,8 @@ module dsn_rx_aligner
     return (index == index_t'(LAST_WORD)) ? '0 : index + 1'b1;
   endfunction
 
-  function automatic mfas_t next_mfas(mfas_t mfas);
-    return (mfas >= mfas_t'(LAST_MFAS)) ? '0 : mfas + 1'b1;
+  function automatic mfas_t next_mfas(mfas_t value);
+    return (value >= mfas_t'(LAST_MFAS)) ? '0 : value + 1'b1;
   endfunction
 
   function automatic logic [SHIFT_W-1:0] lowest_set(logic [WORD_W-1:0] bits);

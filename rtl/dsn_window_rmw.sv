@@ -151,7 +151,7 @@ module dsn_window_rmw #(
       flight_row   <= '0;
       flight_count <= '0;
     end else begin
-      unique case (state)
+      case (state)
         RMW_IDLE: begin
           if (issue) begin
             state        <= RMW_READ;
@@ -187,7 +187,7 @@ module dsn_window_rmw #(
     we_o    = 1'b0;
     addr_o  = gather_row;
     wdata_o = hold;
-    unique case (state)
+    case (state)
       RMW_IDLE: begin
         ce_o = issue;
       end
@@ -259,9 +259,9 @@ module dsn_window_rmw #(
 
   a_count_matches_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gather_valid |-> 32'(gather_count) == 32'($countones(
+      gather_valid |-> 32'(gather_count) == $countones(
       gather_mask
-  )));
+  ));
 
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> state == RMW_IDLE);

@@ -1,0 +1,3 @@
++define+DSN_LITE
+-f rtl/dsn_core_syn.f
+rtl/dsn_fec.sv
