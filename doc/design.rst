@@ -1,0 +1,126 @@
+Daisen-FEC design notes
+=======================
+
+These notes explain how the block is built inside. What is seen at the
+ports and registers is specified in ``interface.rst``, and that document
+decides wherever the two seem to differ.
+
+Clock, resets and configuration
+-------------------------------
+
+There is one clock. ``rst_n`` goes through ``dsn_reset_sync`` and gives the
+system reset, which feeds two more synchronizers for the transmit and receive
+soft resets. Every unit takes its reset from one of these three.
+
+The build is chosen by one configuration struct, ``dsn_cfg_t`` in
+``dsn_fec_pkg``. ``DSN_CFG_FULL`` has the RS codec and the error inserter,
+``DSN_CFG_LITE`` leaves both out, and ``DSN_CFG_FORMAL`` is the small staircase
+core (16 × 16 blocks, t = 2 over GF(2^5)) that the formal proofs use. The
+file lists ``rtl/dsn_fec.f`` and ``rtl/dsn_fec_lite.f`` pick the build, the
+second by defining ``DSN_LITE``.
+
+Transmit path
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``dsn_tx_framer``
+     - Client FIFO, payload count, overhead, gearbox, mode shadows,
+       scrambler and the line output buffer
+   * - ``dsn_sc_encoder``
+     - Staircase parity of every slot from the column state of the previous
+       block and the row's own information syndrome
+   * - ``dsn_tx_rs_stage``
+     - RS(255,239) parity of the 16 interleaved codewords of each row (build
+       option)
+   * - ``dsn_err_inserter``
+     - Random bit errors at a programmed rate on the line output (build
+       option)
+
+The framer pushes frame words into the encoders as a valid-only stream and
+only when its output buffer has room for every word in flight, so the
+encoders never stall. Both encoders pass words of the other mode through
+unchanged, so they are simply chained.
+
+Receive path
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``dsn_rx_aligner``
+     - FAS search at all 512 bit offsets, frame and multiframe state,
+       descrambler, mode vote, window address of every word
+   * - ``dsn_sc_arrival``
+     - Row syndromes of complete slots, the column half of the next set, and
+       the completion of each block
+   * - ``dsn_window_memory``
+     - 2,560 words in 20 macros, timed departure, flip queues with
+       write-combining and read-modify-write
+   * - ``dsn_sc_decode_core``
+     - Syndrome store, window scheduler and 16 component decoders
+   * - ``dsn_rx_rs_stage``
+     - RS syndromes, Berlekamp-Massey, Chien search and Forney, with the
+       corrections sent as flips (build option)
+   * - ``dsn_rx_deframer``
+     - Client words, fill removal and flags
+
+Every receive unit sees the aligned word (``rx_word_t``) in the same cycle,
+which is the word's arrival. The aligner numbers the valid words, and that
+number modulo 2,560 is the word's window address, so every unit can turn a
+(block, row, bit) into a memory address without asking the memory.
+
+The decode core
+---------------
+
+The store keeps 32 bits of state per component for five sets: the arriving
+one and the four that can be live. Each set is 16 lanes (component mod 16)
+of 32 entries, so a group of 16 components is one entry of every lane and a
+whole group is read in one cycle. Updates come from three sources: arrival
+row syndromes and column loads, the own delta of a decoded component, and
+crossing updates. Lane queues take up to four updates a cycle and drain one,
+and updates to the same entry are XOR-merged on the way.
+
+The scheduler walks the passes in the order ``d = 1, 3, 0, 2``. It issues a
+set only when nothing can still be on its way to that set, because decoding
+a set must see every flip of the sets before it in the sequence. Pass
+boundaries drain everything, and the nonzero flags of every live set are
+captured there for the crossing veto. Groups whose 16 states are zero are
+skipped in the issue logic, so a quiet window costs a few cycles a pass.
+Decoders are clocked through ``dsn_clock_gate`` and run only while groups are
+in flight.
+
+The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
+request a cycle. It solves the error locator in closed form and finds roots
+from constant tables after moving the polynomial to a normal form, so there
+is no Chien sweep.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Shortest period at one word a cycle
+     - 504 cycles
+   * - Last issue cycle of a period (T_ISSUE)
+     - 432
+   * - Every flip landed (T_SCHED)
+     - 496
+   * - Counted groups per period (G_MAX)
+     - 384
+   * - Decodes per period, four passes, nothing skipped
+     - 8,160 against 16 × 432 lane slots, so four passes rely on skipping
+   * - Default L
+     - 2,541 cycles
+   * - Window memory
+     - 2,560 words, 20 fakeram7_256x256 macros
+   * - Syndrome store
+     - 5 × 510 × 32 bits in flops

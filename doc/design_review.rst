@@ -1,0 +1,126 @@
+Design review
+=============
+
+The architecture was reviewed twice before design work, each time by
+reviewers who had only the requirements and the plan and who worked concrete
+cases through it. The table keeps every fault that held for the plan, what
+was changed, and the test or run that covers it. "None yet" means that no
+committed test shows the case today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Departure tied to the arrival of later words made the latency vary
+       with every gap and never released the last words of a stopped line.
+     - high
+     - Timed departure at arrival + *L*. Freezing is decided at period
+       starts from the departure times.
+     - none yet
+   * - 2
+     - Flagging a whole block from its column set marked about one block in
+       six with no residual error.
+     - high
+     - Rows are flagged only from the row set, which is final at freeze.
+     - none yet
+   * - 3
+     - A decode with one flip in the frozen block and one in the live block
+       cleared the syndrome but wrote only one bit.
+     - medium-high
+     - A decode with any flip in a frozen block is vetoed whole.
+     - none yet
+   * - 4
+     - After skipped groups, a set was read before the crossing updates of
+       the previous set had landed, and so were its skip flags.
+     - high
+     - A set is issued only when no update to it is pending, and every pass
+       boundary drains. The newest set also waits for its last parity.
+     - none yet
+   * - 5
+     - The passes register taken at a frame boundary cut a pass depending on
+       stalls that the model cannot see.
+     - medium
+     - PASSES is taken at a period start.
+     - none yet
+   * - 6
+     - The first pass over the newest set at the operating point makes about
+       600 flips in 32 cycles, which short flip queues turned into an
+       overrun.
+     - high
+     - Deep per-macro flip queues, decoupled from issue.
+     - none yet
+   * - 7
+     - A transmit mode write late in a multiframe was applied while the far
+       end followed the old announcement.
+     - high
+     - Two-stage shadow: announced for a whole multiframe, applied at the
+       next.
+     - none yet
+   * - 8
+     - A 1,000-bit burst sent hundreds of flips to a few half-words and
+       hundreds of crossing updates to three entries.
+     - high
+     - Write-combining in the flip queues and XOR merging of crossing
+       updates.
+     - none yet
+   * - 9
+     - Three passes left payload errors at the operating point.
+     - high
+     - Four passes by default, the crossing veto and a per-period group
+       budget that the model applies too.
+     - none yet
+   * - 10
+     - Limits were set against 508 cycles, but a period can be 504.
+     - medium
+     - Every schedule limit uses 504.
+     - none yet
+   * - 11
+     - Nine crossing updates a cycle to random lanes stalled a queue that
+       took one a cycle.
+     - medium
+     - Lane queues take four a cycle.
+     - none yet
+   * - 12
+     - A component that miscorrected to zero made every crossing decode that
+       would undo it a vetoed decode, so its errors became permanent.
+     - high
+     - The crossing veto applies only in the first ``VETO_PASSES`` passes of
+       a period, so the later passes can undo a miscorrection.
+     - none yet
+   * - 13
+     - Fill words sent on a client underrun were delivered to the far client
+       as data.
+     - high
+     - Each frame carries its payload count and the deframer drops the fill.
+     - none yet
+   * - 14
+     - A far-end restart whose new frame start fell on the old position kept
+       the old block count, and decoding failed until a software reset.
+     - high
+     - Multiframe lock is lost after five mismatches, which flushes the
+       window.
+     - none yet
+   * - 15
+     - At a gapped line rate, a third of a block left before the period start
+       at which its row flags were taken.
+     - high
+     - The row flags are final after the last period that decodes the block
+       and are delivered by the departure of its first word.
+     - none yet
+   * - 16
+     - The overrun cut-off at T_SCHED minus the pipeline left queued flips to
+       land after the block had started to leave.
+     - high
+     - Issue stops at T_ISSUE = 432, which leaves 64 cycles for the pipeline
+       and the flip queues before T_SCHED.
+     - none yet
+
+Not adopted: growing the window by a block. Six blocks need about 3,049
+words of departure lag, which is past both the latency budget and the
+memory.
