@@ -1,0 +1,135 @@
+# Commands of the vendor flow: elaboration checks, synthesis and simulation
+
+GATESYN ?= gatesyn
+POPPY   ?= poppy
+
+ELAB_BLACKBOXES := syn/cells/asap7_blackboxes.v
+ELAB_OPTIONS    := --rules chip --no-latches --ours $(ELAB_BLACKBOXES) --empty-blackboxes \
+                   --blackbox ICGx1_ASAP7_75t_R --blackbox fakeram7_256x256 --blackbox fakeram7_256x32
+
+.PHONY: elab elab-full elab-lite
+
+elab: elab-full elab-lite
+
+elab-full:
+	mkdir -p $(BUILD)/elab
+	$(GATESYN) lint --top $(TOP) $(ELAB_OPTIONS) --lists $(BUILD)/elab/full_ -f rtl/dsn_fec_syn.f
+	@! grep -q . $(BUILD)/elab/full_latch.txt || { echo "elab: latches found"; cat $(BUILD)/elab/full_latch.txt; exit 1; }
+
+elab-lite:
+	mkdir -p $(BUILD)/elab
+	$(GATESYN) lint --top $(TOP) $(ELAB_OPTIONS) --lists $(BUILD)/elab/lite_ -D DSN_LITE -f rtl/dsn_fec_lite_syn.f
+
+# Synthesis at the slow corner
+
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+SYN_BUILD     := $(BUILD)/syn_flow
+SYN_FILE_LIST ?= rtl/dsn_fec_syn.f
+SYN_SDC       := syn/constraints.sdc
+SYN_THREADS   ?= 4
+
+# Cell libraries first, since the first file sets the time unit, then the macros
+ASAP7_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIB_FILES = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+                  $(ASAP7_LIB_DIR)/fakeram7_256x32.lib
+
+SYN_UNITS := dsn_bch_decoder dsn_syndrome_store dsn_window_scheduler dsn_window_memory \
+             dsn_rx_aligner dsn_rx_deframer dsn_tx_framer dsn_sc_encoder dsn_sc_arrival \
+             dsn_rs_decoder dsn_rs_encoder
+
+SYN_COMMA := ,
+SYN_SPACE := $(subst ,, )
+
+SYN_RUN = SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) tools/synth.tcl
+
+.PHONY: synth synth-units synth-summary
+
+# The whole top, with the unit borders kept so that the report counts cells per unit
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_BUILD)/dsn_fec
+	$(SYN_RUN) $(TOP) $(SYN_FILE_LIST) $(SYN_SDC) $(SYN_BUILD)/dsn_fec $(SYN_THREADS) "$(SYN_UNITS)" \
+	  > $(SYN_BUILD)/dsn_fec/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/dsn_fec/synth.log; exit 1; }
+	sed -n '/^==== results/,/^==== endpoints/p' $(SYN_BUILD)/dsn_fec/synth.log
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+
+synth-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_BUILD)/units/$*
+	$(SYN_RUN) $* $(SYN_FILE_LIST) $(SYN_SDC) $(SYN_BUILD)/units/$* $(SYN_THREADS) \
+	  > $(SYN_BUILD)/units/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/units/$*/synth.log; exit 1; }
+	sed -n '/^==== results/,/^==== cells/p' $(SYN_BUILD)/units/$*/synth.log
+
+# Layout of one unit under the stock OpenROAD flow scripts, with the router in
+# place of openroad. The flow copies the unit's gate netlist in its synth step.
+# Later calls name the copied netlist and SDC as old (-o), or the flow would
+# redo every stage.
+
+PNR_UNIT    ?= dsn_bch_decoder
+PNR_STAGE   ?= finish
+PNR_CORES   ?= 4
+PNR_WORK     = $(abspath $(SYN_BUILD)/pnr)
+PNR_RESULTS  = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
+PNR_NETLIST  = $(abspath $(SYN_BUILD)/units/$(PNR_UNIT)/$(PNR_UNIT).v)
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+           DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+           OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-only
+
+pnr: synth-unit-$(PNR_UNIT)
+	$(MAKE) --no-print-directory pnr-only
+
+pnr-only:
+	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST)"; exit 1; }
+	rm -rf $(PNR_WORK)/results/asap7/$(PNR_UNIT) $(PNR_WORK)/logs/asap7/$(PNR_UNIT) \
+	  $(PNR_WORK)/reports/asap7/$(PNR_UNIT) $(PNR_WORK)/objects/asap7/$(PNR_UNIT)
+	$(PNR_FLOW) synth
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE)
+
+# Equivalence of the routed netlist of PNR_UNIT with its RTL. The checker
+# refuses inputs in its own folder, so they go one folder below it.
+
+EQ_DIR     = $(abspath $(SYN_BUILD)/eqcheck/$(PNR_UNIT))
+EQ_STAGES  = $(abspath $(SYN_BUILD)/units/$(PNR_UNIT)/stages)
+EQ_WALL    ?= 1200
+
+.PHONY: eqcheck
+
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, run make pnr first"; exit 1; }
+	@test -d $(EQ_STAGES) || { echo "eqcheck: no synthesis stages in $(EQ_STAGES)"; exit 1; }
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) ref --top $(PNR_UNIT) \
+	  $(addprefix --lib ,$(SYNTH_LIB_FILES)) --findings $(EQ_DIR)/in/ref.findings \
+	  -o $(EQ_DIR)/in/ref.v -f $(SYN_FILE_LIST) > $(EQ_DIR)/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(EQ_STAGES) $(EQ_DIR)/in/stages
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
+	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
+	  echo "liberty_files: [$(subst $(SYN_SPACE),$(SYN_COMMA) ,$(strip $(SYNTH_LIB_FILES)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(SYN_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL)"; \
+	  echo "report_json: 'eqcheck.json'"; \
+	} > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	  status=$$?; tail -5 eqcheck.log; echo "eqcheck exit $$status"; exit $$status
