@@ -16,6 +16,8 @@ module dsn_rx_rs_stage
     output logic         [           4:0] uncorr_cw_o
 );
 
+  logic [ dsn_rs_pkg::CODEWORD_COUNT_W-1:0] uncorrectable;
+
   // Corrected bytes are counted as flips by the window memory
   logic [dsn_rs_pkg::CORRECTED_COUNT_W-1:0] corrected_bytes;
 
@@ -33,8 +35,11 @@ module dsn_rx_rs_stage
       .fix_ready_i(fix_ready_i),
       .row_flag_o(flags_o),
       .corrected_bytes_o(corrected_bytes),
-      .uncorrectable_o(uncorr_cw_o)
+      .uncorrectable_o(uncorrectable)
   );
+
+  // The count is meaningful only with the row flag
+  assign uncorr_cw_o = flags_o.valid ? uncorrectable : '0;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_corrected;
