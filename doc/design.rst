@@ -86,7 +86,7 @@ row syndromes and column loads, the own delta of a decoded component, and
 crossing updates. Lane queues take up to four updates a cycle and drain one,
 and updates to the same entry are XOR-merged on the way.
 
-The scheduler walks the passes in the order ``d = 1, 3, 0, 2``. It issues a
+The scheduler walks the passes in the order ``d = 2, 0, 3, 1``. It issues a
 set only when nothing can still be on its way to that set, because decoding
 a set must see every flip of the sets before it in the sequence. Pass
 boundaries drain everything, and the nonzero flags of every live set are

@@ -449,18 +449,18 @@ first word departs before *s* + T_SCHED, or if *j* <= *k* - 4. A frozen block
 is never changed again.
 
 **Live sets.** Set *k* - *d* is live in the period for *d* = 0, 1, 2, 3 when
-*B*\ :sub:`k-d` is not frozen, *B*\ :sub:`k-d` is a protected staircase
-block, and *B*\ :sub:`k-d-1` is a protected staircase block or the known-zero
-block of a chain start. Set *k* (*d* = 0) is live only if *B*\ :sub:`k` is
-complete by *s* + C_WAIT.
+*B*\ :sub:`k-d` is protected and not frozen. Set *k* (*d* = 0) is live only
+if *B*\ :sub:`k` is complete by *s* + C_WAIT.
 
-A block is protected when all its words arrived in multiframe lock with no
-flush in between, and the block before it is protected or is the known-zero
-block of a chain start. The first block after a flush is not protected, so it
-is decoded only through the set that pairs it with the next block.
+A block is whole when all its words arrived in multiframe lock, in staircase
+mode, with no flush since its first word. A block is protected when it is
+whole and the block before it is whole or is the known-zero block of a chain
+start. So the first whole block after a flush is not protected. No decode
+changes its bits, because flips into it are vetoed, and its words are
+delivered flagged. The block after it is protected.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
-period start). Each pass decodes the live sets in the order *d* = 1, 3, 0, 2.
+period start). Each pass decodes the live sets in the order *d* = 2, 0, 3, 1.
 A set is decoded as one step: every component is decoded from the state it
 has at the start of the step, and all accepted flips are applied at the end
 of it. Within a set the components are taken in groups of 16 (component *c*
@@ -469,6 +469,13 @@ one of its components has nonzero state at the start of the step. Once
 G_MAX groups have counted in a period, no further group is decoded in it.
 Groups that do not count, sets with no such group and passes after all live
 states are zero change nothing, and the design may skip them.
+
+In a block's last period its row set (*d* = 3) runs after its column set
+(*d* = 2), so the row set decides the bits that the two sets dispute. Sets
+*k* and *k* - 3, and sets *k* and *k* - 2, share no component and no update
+target that either reads, so a design may decode set *k* later within the
+first pass, while it waits for the newest block, as long as the result is the
+same, also when the G_MAX count runs out.
 
 **Vetoes.** A corrected result is vetoed whole, and proposes nothing, when any
 of its flips:

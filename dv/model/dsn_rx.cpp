@@ -1,0 +1,857 @@
+// Receive path: aligner, multiframe lock, window schedule, RS, deframer
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <set>
+#include <stdexcept>
+
+#include "dsn_model.h"
+
+namespace dsn {
+
+namespace {
+
+constexpr int kFasBits = 48;
+constexpr uint64_t kFasValue = 0x282828F6F6F6ull;  // bytes F6 F6 F6 28 28 28 from bit 0
+constexpr uint64_t kFasMask = (uint64_t{1} << kFasBits) - 1;
+constexpr int kBlockBits = kBlockSize * kBlockSize;
+constexpr int kPayloadRowBytes = kInfoBytes - kOhBytes;
+
+// Frame bit -> (slot, column)
+struct BitPlace {
+  uint16_t slot;
+  uint16_t column;
+};
+
+const std::vector<BitPlace>& frame_places() {
+  static const std::vector<BitPlace> places = [] {
+    std::vector<BitPlace> p(kFrameBits);
+    for (int slot = 0; slot < kSlotsPerFrame; ++slot)
+      for (int col = 0; col < kBlockSize; ++col)
+        p[slot_bit_position(slot, col)] = {static_cast<uint16_t>(slot), static_cast<uint16_t>(col)};
+    return p;
+  }();
+  return places;
+}
+
+// Frame byte of payload byte q
+int payload_frame_byte(int q) { return (q / kPayloadRowBytes) * kRowBytes + kOhBytes + q % kPayloadRowBytes; }
+
+// Slots and frame rows touched by each payload word
+struct PayloadWordMap {
+  std::vector<int> slots;
+  int first_row;
+  int last_row;
+  int first_line_word;
+  int last_line_word;
+};
+
+const std::vector<PayloadWordMap>& payload_maps() {
+  static const std::vector<PayloadWordMap> maps = [] {
+    std::vector<PayloadWordMap> m(kPayloadWords);
+    const auto& places = frame_places();
+    for (int i = 0; i < kPayloadWords; ++i) {
+      std::set<int> slots;
+      const int first = payload_frame_byte(i * kWordBytes);
+      const int last = payload_frame_byte(i * kWordBytes + kWordBytes - 1);
+      for (int b = 0; b < kWordBytes; ++b) {
+        const int j = payload_frame_byte(i * kWordBytes + b);
+        for (int k = 0; k < 8; ++k) slots.insert(places[8 * j + k].slot);
+      }
+      m[i].slots.assign(slots.begin(), slots.end());
+      m[i].first_row = first / kRowBytes;
+      m[i].last_row = last / kRowBytes;
+      m[i].first_line_word = first / kWordBytes;
+      m[i].last_line_word = last / kWordBytes;
+    }
+    return m;
+  }();
+  return maps;
+}
+
+uint64_t extract_bits(const Word& lo, const Word& hi, int offset, int count) {
+  // bits offset..offset+count-1 of the 1,024-bit value hi:lo, count <= 64
+  uint64_t v = 0;
+  for (int k = 0; k < count; ++k) {
+    const int n = offset + k;
+    const bool b = n < kWordBits ? lo.bit(n) : hi.bit(n - kWordBits);
+    v |= uint64_t{b} << k;
+  }
+  return v;
+}
+
+Word shifted_word(const Word& lo, const Word& hi, int offset) {
+  if (offset == 0) return lo;
+  Word out;
+  const int limb = offset / 64, bit = offset % 64;
+  uint64_t all[16];
+  for (int i = 0; i < 8; ++i) {
+    all[i] = lo.w[i];
+    all[8 + i] = hi.w[i];
+  }
+  for (int i = 0; i < 8; ++i) {
+    const uint64_t a = all[i + limb];
+    const uint64_t b = (i + limb + 1 < 16) ? all[i + limb + 1] : 0;
+    out.w[i] = bit ? (a >> bit) | (b << (64 - bit)) : a;
+  }
+  return out;
+}
+
+const FrameWords& keystream() {
+  static const FrameWords key = [] {
+    FrameWords k = bytes_to_frame(scrambler_keystream_bytes());
+    for (int n = 0; n < kFasBits; ++n) k[0].set_bit(n, false);
+    return k;
+  }();
+  return key;
+}
+
+}  // namespace
+
+struct RxModel::Impl {
+  RxConfig cfg;
+  uint64_t latency;
+  StaircaseWindow window{BchCodec::production(), WindowConfig{}};
+  Counters counters;
+  uint64_t now = 0;
+  uint64_t last_push = 0;
+  bool started = false;
+
+  // Registers as written, taken at their boundaries
+  int passes_reg;
+  int veto_reg;
+  int force_reg = 0;  // 0 vote, 2 staircase, 3 RS
+
+  // Raw line stream
+  std::deque<Word> raw;  // last few line words
+  std::deque<uint64_t> raw_cycle;
+  uint64_t raw_base = 0;  // stream word index of raw.front()
+  uint64_t raw_count = 0;
+
+  // Aligner
+  bool have_position = false;
+  bool in_frame = false;
+  bool lof = false;
+  uint64_t frame_bit = 0;      // stream bit of the current frame start
+  uint64_t next_word_bit = 0;  // stream bit of the next aligned word
+  int word_in_frame = 0;
+  int bad_fas = 0;
+  uint64_t search_from = 0;  // first stream bit offset to search
+  std::set<uint64_t> candidates;
+  uint64_t oof_words = 0;
+  uint64_t in_frame_words = 0;
+
+  // Multiframe lock
+  bool mf_locked = false;
+  bool last_mfas_valid = false;
+  int last_mfas = 0;
+  int expected_mfas = 0;
+  int mismatches = 0;
+  int64_t frame_number = -1;  // global frame index of the current frame when locked
+  int64_t frame_base = 0;
+
+  // Mode
+  Mode mode = Mode::kStaircase;
+  int votes_rs = 0;
+  int votes_sc = 0;
+  int64_t chain_start_block = -1;
+
+  // Stored words
+  struct StoredWord {
+    uint64_t seq;
+    uint64_t arrival;
+    uint64_t departure;
+    Word data;  // descrambled
+    int64_t frame;  // global frame index, -1 when not in lock
+    int index;      // word of the frame
+    bool flushed = false;
+    bool early = false;
+    bool departed = false;
+  };
+  std::deque<StoredWord> words;
+  uint64_t word_seq = 0;
+
+  struct FrameRec {
+    uint64_t first_seq;
+    bool in_lock;
+    Mode mode;
+    int count = -1;  // payload count, read at departure of word 0
+    bool bad_count = false;
+    bool row_decoded[kFrameRows] = {false, false, false, false};
+    bool row_uncorrectable[kFrameRows] = {false, false, false, false};
+    int next_client = 0;
+    uint64_t departed_words = 0;
+    uint64_t last_departure[kFrameWords];
+    bool word_early[kFrameWords];
+    Word data[kFrameWords];  // departed words
+    bool flushed[kFrameWords];
+  };
+  std::map<int64_t, FrameRec> frames;
+
+  struct BlockRec {
+    BitMatrix bits{kBlockSize};
+    int filled = 0;
+    bool started = false;  // bit (0, 0) arrived after the last flush
+    uint64_t first_arrival = 0;
+    uint64_t complete_arrival = 0;
+    bool complete = false;
+    Mode mode = Mode::kStaircase;
+    bool in_window = false;
+    bool is_protected = false;
+    bool flags_ready = false;
+    std::vector<uint8_t> flags;
+    bool chain_start = false;
+  };
+  std::map<int64_t, BlockRec> blocks;
+  int64_t newest_added = -1;
+
+  struct Period {
+    uint64_t start;
+    int64_t newest;  // k
+    int passes;
+    int veto;
+  };
+  std::deque<Period> periods;
+
+  std::deque<ClientOut> out;
+
+  // Frame time accounting for FRAME_CORR and signal degrade
+  uint64_t frame_time_corrected = 0;
+  int degraded_run = 0;
+  int good_run = 0;
+  bool signal_degrade = false;
+  uint32_t sd_threshold;
+  int sd_frames;
+
+  bool trace = std::getenv("DSN_RX_TRACE") != nullptr;
+
+  explicit Impl(const RxConfig& c) : cfg(c) {
+    latency = std::max<uint64_t>(c.latency, 1024);
+    passes_reg = c.passes;
+    veto_reg = c.veto_passes;
+    if (c.force_mode) force_reg = c.forced_mode == Mode::kRs ? 3 : 2;
+    sd_threshold = c.sd_threshold;
+    sd_frames = c.sd_frames;
+    window.set_record_flips(true);
+  }
+
+  // -------------------------------------------------------------------------
+
+  void flush() {
+    ++counters.flushes;
+    if (frame_number >= 0) frame_base = (frame_number / kMfFrames + 2) * kMfFrames;
+    window.clear();
+    blocks.clear();
+    periods.clear();
+    newest_added = -1;
+    for (StoredWord& w : words) w.flushed = true;
+    mf_locked = false;
+    last_mfas_valid = false;
+    mismatches = 0;
+    frame_number = -1;
+    mode = Mode::kStaircase;
+    votes_rs = votes_sc = 0;
+    chain_start_block = -1;
+  }
+
+  // Aligner ------------------------------------------------------------------
+
+  bool stream_has(uint64_t bit_end) const { return bit_end <= raw_count * kWordBits; }
+
+  const Word& raw_word(uint64_t index) const { return raw[index - raw_base]; }
+
+  uint64_t fas_at(uint64_t bit) const {
+    const uint64_t wi = bit / kWordBits;
+    const Word& lo = raw_word(wi);
+    const Word& hi = (wi + 1 < raw_count) ? raw_word(wi + 1) : lo;
+    return extract_bits(lo, hi, static_cast<int>(bit % kWordBits), kFasBits);
+  }
+
+  // The search looks only at bits that arrive after it starts, so a FAS seen
+  // before the aligner went out of frame is no candidate.
+  void search() {
+    // Offsets whose alignment word is now complete
+    const uint64_t end = raw_count * kWordBits;
+    for (uint64_t b = search_from; b + kFasBits <= end; ++b) {
+      if (fas_at(b) != kFasValue) continue;
+      const bool confirmed = b >= static_cast<uint64_t>(kFrameBits) && candidates.count(b - kFrameBits);
+      candidates.insert(b);
+      if (confirmed) {
+        search_from = b + 1;
+        adopt(b);
+        return;
+      }
+    }
+    search_from = end >= kFasBits ? end - kFasBits + 1 : 0;
+    while (!candidates.empty() && *candidates.begin() + kFrameBits + kFasBits < end) candidates.erase(candidates.begin());
+  }
+
+  // The confirming FAS starts the first aligned frame; the candidate one
+  // frame earlier has passed and is not delivered.
+  void adopt(uint64_t b) {
+    candidates.clear();
+    const bool same = have_position && b >= frame_bit && (b - frame_bit) % kFrameBits == 0;
+    in_frame = true;
+    bad_fas = 0;
+    if (same) return;
+    // The new frame starts at b; words already built at the old place stay
+    flush();
+    have_position = true;
+    frame_bit = b;
+    next_word_bit = b;
+    word_in_frame = 0;
+  }
+
+  void line_word(uint64_t cycle, const Word& w) {
+    raw.push_back(w);
+    raw_cycle.push_back(cycle);
+    ++raw_count;
+    while (raw.size() > 4) {
+      raw.pop_front();
+      raw_cycle.pop_front();
+      ++raw_base;
+    }
+
+    if (in_frame) {
+      ++in_frame_words;
+      oof_words = 0;
+      if (lof && in_frame_words >= static_cast<uint64_t>(cfg.lof_frames) * kFrameWords) lof = false;
+    } else {
+      ++oof_words;
+      in_frame_words = 0;
+      if (!lof && oof_words >= static_cast<uint64_t>(cfg.lof_frames) * kFrameWords) {
+        lof = true;
+        ++counters.lof_events;
+      }
+    }
+
+    if (!in_frame) search();
+
+    // Aligned words complete in this cycle
+    while (have_position && stream_has(next_word_bit + kWordBits)) {
+      const uint64_t wi = next_word_bit / kWordBits;
+      const int offset = static_cast<int>(next_word_bit % kWordBits);
+      const Word& lo = raw_word(wi);
+      const Word aligned = offset ? shifted_word(lo, raw_word(wi + 1), offset) : lo;
+      aligned_word(cycle, aligned);
+      next_word_bit += kWordBits;
+      if (++word_in_frame == kFrameWords) {
+        word_in_frame = 0;
+        frame_bit = next_word_bit;
+      }
+    }
+  }
+
+  // One frame-aligned word ---------------------------------------------------
+
+  void aligned_word(uint64_t cycle, const Word& raw_aligned) {
+    const int i = word_in_frame;
+    Word plain = raw_aligned;
+    plain ^= keystream()[i];
+
+    if (i == 0) frame_start(raw_aligned, plain);
+
+    // Window memory: a word still stored 2,560 words back leaves early
+    StoredWord sw;
+    sw.seq = word_seq++;
+    sw.arrival = cycle;
+    sw.departure = cycle + latency;
+    sw.data = plain;
+    sw.frame = mf_locked ? frame_number : -1;
+    sw.index = i;
+    words.push_back(sw);
+    if (words.size() > static_cast<size_t>(cfg.window_words)) {
+      // The arriving word takes the place of one that has not left yet, which
+      // leaves in this cycle
+      StoredWord& old = words.front();
+      old.early = true;
+      old.departure = cycle;
+      ++counters.early_departures;
+      leave(old);
+      words.pop_front();
+    }
+
+    if (sw.frame >= 0) {
+      FrameRec& fr = frames[sw.frame];
+      if (i == 0) {
+        fr.first_seq = sw.seq;
+        fr.in_lock = true;
+        fr.mode = mode;
+        for (int k = 0; k < kFrameWords; ++k) {
+          fr.last_departure[k] = 0;
+          fr.word_early[k] = false;
+        }
+      }
+      place_bits(cycle, sw.frame, i, plain);
+      // RS: a frame row is decoded when its last word has arrived
+      for (int r = 0; r < kFrameRows; ++r) {
+        const int last = ((r + 1) * kRowBytes - 1) / kWordBytes;
+        if (i == last && fr.mode == Mode::kRs) decode_rs_row(sw.frame, r);
+      }
+    }
+  }
+
+  void frame_start(const Word& raw_aligned, const Word& plain) {
+    ++counters.frames_in;
+
+    // Frame time ends
+    counters.last_frame_corrected = static_cast<uint32_t>(std::min<uint64_t>(frame_time_corrected, 0xffffffffu));
+    counters.frame_corrected.push_back(counters.last_frame_corrected);
+    const bool degraded = frame_time_corrected > sd_threshold;
+    frame_time_corrected = 0;
+    const int need = std::max(1, sd_frames);
+    if (degraded) {
+      good_run = 0;
+      if (++degraded_run >= need) signal_degrade = true;
+    } else {
+      degraded_run = 0;
+      if (++good_run >= need) signal_degrade = false;
+    }
+    sd_threshold = cfg.sd_threshold;
+    sd_frames = cfg.sd_frames;
+
+    // Alignment word in frame
+    if (in_frame) {
+      const int errors = __builtin_popcountll((extract_bits(raw_aligned, raw_aligned, 0, kFasBits)) ^ kFasValue);
+      if (errors <= cfg.fas_tolerance) {
+        bad_fas = 0;
+      } else if (++bad_fas >= cfg.oof_frames) {
+        in_frame = false;
+        ++counters.oof_events;
+        candidates.clear();
+        search_from = raw_count * kWordBits;
+      }
+    }
+
+    // Multiframe lock
+    const int mfas = plain.byte(6);
+    const Mode announced = __builtin_popcount(plain.byte(7)) >= 4 ? Mode::kRs : Mode::kStaircase;
+    if (!mf_locked) {
+      if (in_frame && last_mfas_valid && mfas == (last_mfas + 1) % kMfFrames) {
+        mf_locked = true;
+        expected_mfas = mfas;
+        mismatches = 0;
+        // A new lock starts a fresh range of frame numbers
+        frame_number = frame_base + mfas;
+        votes_rs = votes_sc = 0;
+        mode_boundary(true);
+      }
+      last_mfas_valid = in_frame;
+      last_mfas = mfas;
+    } else {
+      // The expected MFAS runs on from the previous expected value, so one
+      // bad MFAS costs one mismatch, and the frame keeps its expected number.
+      // The frame that completes the lock pair is in lock; the frame whose
+      // mismatch loses the lock is not.
+      expected_mfas = (expected_mfas + 1) % kMfFrames;
+      ++frame_number;
+      if (mfas == expected_mfas) {
+        mismatches = 0;
+      } else if (++mismatches >= cfg.mf_unlock_frames) {
+        flush();
+        last_mfas_valid = in_frame;
+        last_mfas = mfas;
+        return;
+      }
+      if (expected_mfas == 0) mode_boundary(false);
+    }
+    if (mf_locked) {
+      if (announced == Mode::kRs)
+        ++votes_rs;
+      else
+        ++votes_sc;
+    }
+  }
+
+  // Mode decision at the start of a multiframe (or at lock)
+  void mode_boundary(bool at_lock) {
+    const Mode before = mode;
+    if (!at_lock) {
+      // FORCE values 0 and 1 follow the vote
+      if (force_reg == 2)
+        mode = Mode::kStaircase;
+      else if (force_reg == 3)
+        mode = Mode::kRs;
+      else if (votes_rs > votes_sc)
+        mode = Mode::kRs;
+      else if (votes_rs < votes_sc)
+        mode = Mode::kStaircase;
+      votes_rs = votes_sc = 0;
+    }
+    if (mode == Mode::kStaircase && before == Mode::kRs && expected_mfas == 0)
+      chain_start_block = (frame_number / kMfFrames) * kBlocksPerMf;
+  }
+
+  // Block assembly -------------------------------------------------------------
+
+  void place_bits(uint64_t cycle, int64_t frame, int index, const Word& plain) {
+    const auto& places = frame_places();
+    const int64_t mf = frame / kMfFrames;
+    const int f = static_cast<int>(frame % kMfFrames);
+    const FrameRec& fr = frames[frame];
+    int64_t last_block = -1;
+    BlockRec* rec = nullptr;
+    for (int b = 0; b < kWordBits; ++b) {
+      const int n = index * kWordBits + b;
+      const BitPlace pl = places[n];
+      const int u = kSlotsPerFrame * f + pl.slot;
+      const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
+      const int row = u % kBlockSize;
+      if (g != last_block) {
+        last_block = g;
+        rec = &blocks[g];
+        rec->mode = fr.mode;
+      }
+      if (row == 0 && pl.column == 0) {
+        rec->started = true;
+        rec->first_arrival = cycle;
+        period_start(cycle, g);
+      }
+      if (!rec->started) continue;
+      if (plain.bit(b)) rec->bits.set(row, pl.column, true);
+      ++rec->filled;
+      if (row == kBlockSize - 1 && pl.column == kBlockSize - 1) {
+        rec->complete = true;
+        rec->complete_arrival = cycle;
+      }
+    }
+    // Blocks completed by this word join the window in order
+    for (auto& kv : blocks) {
+      if (kv.second.complete && !kv.second.in_window && kv.first == newest_added + 1) add_block(kv.first);
+      else if (kv.second.complete && !kv.second.in_window && newest_added < 0) add_block(kv.first);
+    }
+  }
+
+  // Taken literally, "protected" needs a protected block before it and so
+  // never holds again after a flush. We read it as: this block and the one
+  // before it arrived whole in lock, in staircase mode, since the last flush
+  // (or the one before is the known-zero block of a chain start). A set is
+  // live when its newer block is protected in that sense.
+  bool received(int64_t g) const {
+    auto it = blocks.find(g);
+    return it != blocks.end() && it->second.complete && it->second.filled == kBlockBits;
+  }
+
+  void add_block(int64_t g) {
+    BlockRec& b = blocks[g];
+    const bool staircase = b.mode == Mode::kStaircase;
+    const bool chain = staircase && g == chain_start_block;
+    const bool previous_ok = chain || (received(g - 1) && blocks[g - 1].mode == Mode::kStaircase);
+    // A block whose words started leaving before it was complete was never
+    // decodable through its row set, so it stays unprotected
+    b.is_protected = staircase && received(g) && previous_ok && !b.flags_ready;
+    b.chain_start = chain;
+    if (newest_added >= 0 && g != newest_added + 1) throw std::runtime_error("block order");
+    window.add_block(g, b.bits, chain, b.is_protected);
+    bool flips = b.is_protected;
+    window.set_flips_allowed(g, flips);
+    // The first block after a flush: see RxConfig::first_block_column_flips
+    if (staircase && received(g) && !previous_ok && cfg.first_block_column_flips) window.set_flips_allowed(g, true);
+    b.in_window = true;
+    newest_added = g;
+  }
+
+  void period_start(uint64_t cycle, int64_t new_block) {
+    Period p;
+    p.start = cycle;
+    p.newest = new_block - 1;
+    p.passes = std::max(1, passes_reg);
+    p.veto = veto_reg;
+    periods.push_back(p);
+  }
+
+  // A pending period runs once set k is complete or C_WAIT has passed
+  void run_periods(uint64_t t) {
+    while (!periods.empty()) {
+      const Period& p = periods.front();
+      auto it = blocks.find(p.newest);
+      const bool complete = it != blocks.end() && it->second.complete && it->second.complete_arrival <= p.start + cfg.c_wait;
+      if (!complete && t < p.start + cfg.c_wait) return;
+      execute(p, complete);
+      periods.pop_front();
+    }
+  }
+
+  void execute(const Period& p, bool newest_complete) {
+    const int64_t k = p.newest;
+    // Freezing
+    for (auto& kv : blocks) {
+      if (!kv.second.in_window || window.frozen(kv.first)) continue;
+      const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
+      if (kv.first <= k - 4 || by_time) freeze_block(kv.first);
+    }
+    WindowConfig wc = window.config();
+    wc.passes = p.passes;
+    wc.veto_passes = p.veto;
+    wc.g_max = cfg.g_max;
+    for (int i = 0; i < 4; ++i) wc.order[i] = cfg.pass_order[i];
+    window.set_config(wc);
+    const PeriodStats st = window.run_period(k, newest_complete);
+    if (trace) {
+      std::printf("period s=%llu k=%lld newest_complete=%d live:", static_cast<unsigned long long>(p.start),
+                  static_cast<long long>(k), newest_complete);
+      for (int d = 0; d < 4; ++d) {
+        auto it = blocks.find(k - d);
+        const bool live = it != blocks.end() && it->second.in_window && it->second.is_protected && !window.frozen(k - d) &&
+                          (d > 0 || newest_complete);
+        std::printf(" %d", live);
+      }
+      std::printf(" passes=%d groups=%d flips=%d xveto=%d fveto=%d budget=%d\n", st.passes_run, st.groups_issued,
+                  st.flips, st.veto_crossing, st.veto_frozen, st.budget_hit);
+    }
+    counters.vetoes_crossing += st.veto_crossing;
+    counters.vetoes_frozen += st.veto_frozen;
+    counters.vetoes_chain += st.veto_chain;
+    counters.vetoes_status += st.veto_status;
+    if (st.budget_hit) ++counters.budget_hits;
+    apply_flips();
+  }
+
+  void freeze_block(int64_t g) {
+    window.freeze(g);
+    compute_flags(g);
+  }
+
+  // Row flags are taken when the block freezes or when its first word leaves,
+  // whichever comes first; the row set cannot change after either. The
+  // uncorrectable-row count follows the same moment.
+  void compute_flags(int64_t g) {
+    BlockRec& b = blocks[g];
+    if (b.flags_ready) return;
+    b.flags_ready = true;
+    b.flags.assign(kBlockSize, 0);
+    if (!b.in_window || !b.is_protected) return;
+    b.flags = window.nonzero_components(g);
+    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
+  }
+
+  // Corrected ones and zeros go by the bit value just before each flip. The
+  // model applies a period's flips when it runs the period, so the corrected
+  // count of a frame time is not cycle exact; the totals are.
+  void apply_flips() {
+    for (const FlipRecord& fl : window.take_flips()) {
+      const int64_t mf = fl.block / kBlocksPerMf;
+      const int u = static_cast<int>(fl.block % kBlocksPerMf) * kBlockSize + fl.row;
+      const int64_t frame = mf * kMfFrames + u / kSlotsPerFrame;
+      const int n = slot_bit_position(u % kSlotsPerFrame, fl.column);
+      StoredWord* w = stored(frame, n / kWordBits);
+      if (!w || w->departed) throw std::runtime_error("flip into a departed word");
+      w->data.flip_bit(n % kWordBits);
+      if (fl.old_value)
+        ++counters.corrected_ones;
+      else
+        ++counters.corrected_zeros;
+      ++frame_time_corrected;
+    }
+  }
+
+  StoredWord* stored(int64_t frame, int index) {
+    auto it = frames.find(frame);
+    if (it == frames.end()) return nullptr;
+    const uint64_t seq = it->second.first_seq + index;
+    if (words.empty() || seq < words.front().seq || seq > words.back().seq) return nullptr;
+    return &words[seq - words.front().seq];
+  }
+
+  // RS ---------------------------------------------------------------------------
+
+  void decode_rs_row(int64_t frame, int r) {
+    FrameRec& fr = frames[frame];
+    std::vector<uint8_t> row(kRowBytes);
+    for (int j = 0; j < kRowBytes; ++j) {
+      const int fb = r * kRowBytes + j;
+      StoredWord* w = stored(frame, fb / kWordBytes);
+      if (!w || w->departed || w->flushed) return;  // not decoded
+      row[j] = w->data.byte(fb % kWordBytes);
+    }
+    std::vector<uint8_t> before = row;
+    RsResult res[kRsInterleave];
+    RsCodec::instance().decode_row(row.data(), res);
+    fr.row_decoded[r] = true;
+    for (int i = 0; i < kRsInterleave; ++i)
+      if (!res[i].ok) {
+        fr.row_uncorrectable[r] = true;
+        ++counters.uncorrectable_codewords;
+      }
+    for (int j = 0; j < kRowBytes; ++j) {
+      const uint8_t diff = row[j] ^ before[j];
+      if (!diff) continue;
+      const int fb = r * kRowBytes + j;
+      StoredWord* w = stored(frame, fb / kWordBytes);
+      w->data.set_byte(fb % kWordBytes, row[j]);
+      counters.corrected_ones += __builtin_popcount(diff & before[j]);
+      counters.corrected_zeros += __builtin_popcount(diff & ~before[j]);
+      frame_time_corrected += __builtin_popcount(diff);
+    }
+  }
+
+  // Departures and the deframer ------------------------------------------------
+
+  void depart(uint64_t t) {
+    while (!words.empty() && words.front().departure <= t) {
+      leave(words.front());
+      words.pop_front();
+    }
+  }
+
+  void leave(StoredWord& w) {
+    w.departed = true;
+    if (w.frame < 0) return;
+    FrameRec& fr = frames[w.frame];
+    fr.last_departure[w.index] = w.departure;
+    fr.word_early[w.index] = w.early;
+    fr.data[w.index] = w.data;
+    fr.flushed[w.index] = w.flushed;
+    if (w.index == 0) {
+      const int count = w.data.byte(8);
+      fr.bad_count = count > kPayloadWords;
+      fr.count = std::min(count, kPayloadWords);
+      ++counters.frames_out;
+    }
+    // Row flags of every block this word touches are final now
+    touch_blocks(w.frame, w.index);
+    fr.departed_words = std::max<uint64_t>(fr.departed_words, w.index + 1);
+
+    // Client words whose last byte has left
+    const auto& maps = payload_maps();
+    while (fr.count >= 0 && fr.next_client < fr.count && maps[fr.next_client].last_line_word <= w.index) {
+      emit_client(w.frame, fr, fr.next_client);
+      ++fr.next_client;
+    }
+    if (w.index == kFrameWords - 1) frames.erase(w.frame);
+  }
+
+  void touch_blocks(int64_t frame, int index) {
+    const auto& places = frame_places();
+    const int64_t mf = frame / kMfFrames;
+    const int f = static_cast<int>(frame % kMfFrames);
+    const int first_slot = places[index * kWordBits].slot;
+    const int last_slot = places[index * kWordBits + kWordBits - 1].slot;
+    for (int s : {first_slot, last_slot}) {
+      const int u = kSlotsPerFrame * f + s;
+      const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
+      auto it = blocks.find(g);
+      if (it != blocks.end() && it->second.in_window) compute_flags(g);
+    }
+  }
+
+  void emit_client(int64_t frame, FrameRec& fr, int m) {
+    const auto& map = payload_maps()[m];
+    ClientOut c;
+    uint64_t leave_cycle = 0;
+    bool early = false, flushed = false;
+    for (int lw = map.first_line_word; lw <= map.last_line_word; ++lw) {
+      leave_cycle = std::max(leave_cycle, fr.last_departure[lw]);
+      early |= fr.word_early[lw];
+    }
+    for (int b = 0; b < kWordBytes; ++b) {
+      const int j = payload_frame_byte(m * kWordBytes + b);
+      c.data.set_byte(b, fr.data[j / kWordBytes].byte(j % kWordBytes));
+      flushed |= fr.flushed[j / kWordBytes];
+    }
+    c.cycle = leave_cycle + cfg.d_rx;
+    c.last = m == fr.count - 1;
+    uint8_t user = 0;
+    if (m == 0) user |= kUserFrameStart;
+    if (fr.bad_count) user |= kUserUncorrectable;
+    if (early || flushed) user |= kUserUnprotected;
+    if (fr.mode == Mode::kRs) {
+      user |= kUserRsMode;
+      for (int r = map.first_row; r <= map.last_row; ++r) {
+        if (!fr.row_decoded[r]) user |= kUserUnprotected;
+        if (fr.row_uncorrectable[r]) user |= kUserUncorrectable;
+      }
+    } else {
+      const int64_t mf = frame / kMfFrames;
+      const int f = static_cast<int>(frame % kMfFrames);
+      for (int s : map.slots) {
+        const int u = kSlotsPerFrame * f + s;
+        const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
+        auto it = blocks.find(g);
+        if (it == blocks.end() || !it->second.in_window || !it->second.is_protected) {
+          user |= kUserUnprotected;
+          continue;
+        }
+        compute_flags(g);
+        if (it->second.flags[u % kBlockSize]) user |= kUserUncorrectable;
+      }
+    }
+    c.user = user;
+    ++counters.client_words;
+    out.push_back(c);
+  }
+
+  // Time ---------------------------------------------------------------------------
+
+  void advance(uint64_t t) {
+    run_periods(t);
+    depart(t);
+    release_blocks();
+    now = t;
+  }
+
+  // Blocks two behind the oldest stored word are gone from the line side
+  void release_blocks() {
+    if (words.empty() || words.front().frame < 0) return;
+    const StoredWord& w = words.front();
+    const int u = kSlotsPerFrame * static_cast<int>(w.frame % kMfFrames) + frame_places()[w.index * kWordBits].slot;
+    const int64_t oldest = (w.frame / kMfFrames) * kBlocksPerMf + u / kBlockSize;
+    while (!blocks.empty() && blocks.begin()->first < oldest - 1) {
+      const int64_t g = blocks.begin()->first;
+      if (g >= newest_added) break;
+      if (window.has(g)) window.release(g);
+      blocks.erase(blocks.begin());
+    }
+  }
+};
+
+// ---------------------------------------------------------------------------
+
+RxModel::RxModel(const RxConfig& config) : impl_(new Impl(config)) {}
+RxModel::~RxModel() { delete impl_; }
+
+void RxModel::push(uint64_t cycle, const Word& word) {
+  if (impl_->started && cycle <= impl_->last_push) throw std::runtime_error("arrival cycles must increase");
+  if (cycle < impl_->now) throw std::runtime_error("arrival before the model's time");
+  impl_->started = true;
+  impl_->last_push = cycle;
+  impl_->advance(cycle);
+  impl_->line_word(cycle, word);
+  impl_->advance(cycle);
+}
+
+void RxModel::advance(uint64_t cycle) {
+  if (cycle >= impl_->now) impl_->advance(cycle);
+}
+
+bool RxModel::pop(ClientOut& out) {
+  if (impl_->out.empty()) return false;
+  out = impl_->out.front();
+  impl_->out.pop_front();
+  return true;
+}
+
+Counters RxModel::counters() const { return impl_->counters; }
+
+RxStatus RxModel::status() const {
+  RxStatus s;
+  s.in_frame = impl_->in_frame;
+  s.lof = impl_->lof;
+  s.mf_locked = impl_->mf_locked;
+  s.bit_offset = static_cast<int>(impl_->frame_bit % kWordBits);
+  s.mode = impl_->mode;
+  s.signal_degrade = impl_->signal_degrade;
+  return s;
+}
+
+const RxConfig& RxModel::config() const { return impl_->cfg; }
+
+void RxModel::write_passes(int passes) { impl_->passes_reg = passes; }
+void RxModel::write_veto_passes(int passes) { impl_->veto_reg = passes; }
+void RxModel::write_rx_mode_force(int value) { impl_->force_reg = value & 3; }
+
+void RxModel::write_forced_mode(bool force, Mode mode) { impl_->force_reg = force ? (mode == Mode::kRs ? 3 : 2) : 0; }
+
+const StaircaseWindow& RxModel::window() const { return impl_->window; }
+
+}  // namespace dsn

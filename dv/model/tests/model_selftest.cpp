@@ -1,0 +1,1037 @@
+// Self-tests of the reference model
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "dsn_model.h"
+
+using namespace dsn;
+
+namespace {
+
+int g_passed = 0;
+int g_failed = 0;
+
+void check(bool ok, const std::string& what) {
+  if (ok) {
+    ++g_passed;
+  } else {
+    ++g_failed;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+bool same(const BchResult& a, const BchResult& b) {
+  if (a.status != b.status || a.count != b.count) return false;
+  for (int i = 0; i < a.count; ++i)
+    if (a.position[i] != b.position[i]) return false;
+  return true;
+}
+
+std::string describe(const BchResult& r) {
+  std::string s = to_string(r.status);
+  for (int i = 0; i < r.count; ++i) s += " " + std::to_string(r.position[i]);
+  return s;
+}
+
+// Random codeword of the component code
+std::vector<uint8_t> random_codeword(const BchCodec& code, Xoshiro256& rng) {
+  std::vector<uint8_t> bits(code.length(), 0);
+  for (int p = 0; p < code.info_bits(); ++p) bits[p] = rng.next() & 1;
+  code.encode(bits);
+  return bits;
+}
+
+// ---------------------------------------------------------------------------
+
+void test_fields() {
+  for (auto [m, poly] : {std::pair<int, uint32_t>{10, 0x409}, {5, 0x25}, {8, 0x11d}}) {
+    GaloisField f(m, poly);
+    bool ok = true;
+    for (uint32_t a = 1; a <= static_cast<uint32_t>(f.order()); ++a) {
+      ok &= f.mul(a, f.inv(a)) == 1;
+      ok &= f.exp(f.log(a)) == a;
+    }
+    Xoshiro256 rng(named_seed("fields"));
+    for (int i = 0; i < 2000; ++i) {
+      const uint32_t a = rng.below(f.order() + 1), b = rng.below(f.order() + 1), c = rng.below(f.order() + 1);
+      ok &= f.mul(a, b ^ c) == (f.mul(a, b) ^ f.mul(a, c));
+      ok &= f.mul(f.mul(a, b), c) == f.mul(a, f.mul(b, c));
+    }
+    check(ok, "GF(2^" + std::to_string(m) + ") axioms");
+  }
+}
+
+void test_bch_encode(const BchCodec& code, const char* name) {
+  Xoshiro256 rng(named_seed(std::string("bch encode ") + name));
+  bool ok = true;
+  for (int i = 0; i < 200; ++i) ok &= code.state(random_codeword(code, rng)) == 0;
+  check(ok, std::string(name) + ": LFSR codewords have zero state");
+
+  // The syndrome-to-parity map and the LFSR agree
+  ok = true;
+  for (int i = 0; i < 200; ++i) {
+    std::vector<uint8_t> bits = random_codeword(code, rng);
+    std::vector<uint8_t> info(bits.begin(), bits.begin() + code.info_bits());
+    info.resize(code.length(), 0);
+    const uint32_t parity = code.parity_for(code.state(info));
+    for (int b = 0; b < code.parity_bits(); ++b) ok &= bits[code.info_bits() + b] == ((parity >> b) & 1u);
+  }
+  check(ok, std::string(name) + ": parity map matches LFSR");
+}
+
+void test_bch_decode_patterns(const BchCodec& code, const char* name) {
+  Xoshiro256 rng(named_seed(std::string("bch patterns ") + name));
+  const int n = code.length();
+  const int t = code.t();
+  bool ok = true;
+  int tried = 0;
+  std::string first;
+  for (int weight = 0; weight <= t; ++weight) {
+    for (int i = 0; i < 3000; ++i) {
+      std::vector<uint8_t> bits = random_codeword(code, rng);
+      std::vector<int> pos;
+      while (static_cast<int>(pos.size()) < weight) {
+        const int p = static_cast<int>(rng.below(n));
+        bool dup = false;
+        for (int q : pos) dup |= q == p;
+        if (!dup) pos.push_back(p);
+      }
+      for (int p : pos) bits[p] ^= 1;
+      const BchResult r = code.decode(code.state(bits));
+      std::sort(pos.begin(), pos.end());
+      bool good = weight == 0 ? r.status == DecStatus::kZero : r.status == DecStatus::kCorrected;
+      good &= r.count == weight;
+      for (int j = 0; good && j < weight; ++j) good &= r.position[j] == pos[j];
+      if (!good && first.empty()) first = describe(r);
+      ok &= good;
+      ++tried;
+    }
+  }
+  check(ok, std::string(name) + ": every pattern of up to t errors corrected (" + std::to_string(tried) + ")" +
+                (first.empty() ? "" : " first bad: " + first));
+
+  // t + 1 errors: a BCH miscorrection with t flips would leave an odd-weight
+  // codeword, so the check bits must refuse every such pattern
+  int corrected = 0, failed = 0;
+  for (int i = 0; i < 5000; ++i) {
+    std::vector<uint8_t> bits(n, 0);
+    int placed = 0;
+    while (placed < t + 1) {
+      const int p = static_cast<int>(rng.below(n));
+      if (!bits[p]) {
+        bits[p] = 1;
+        ++placed;
+      }
+    }
+    const BchResult r = code.decode(code.state(bits));
+    if (r.status == DecStatus::kCorrected)
+      ++corrected;
+    else
+      ++failed;
+  }
+  check(corrected == 0, std::string(name) + ": t+1 random errors are never corrected (" + std::to_string(corrected) +
+                            " of 5000 were)");
+}
+
+void test_bch_vs_search(const BchCodec& code, const char* name, int count) {
+  Xoshiro256 rng(named_seed(std::string("bch search ") + name));
+  const uint32_t mask = (code.state_bits() >= 32) ? 0xffffffffu : ((1u << code.state_bits()) - 1);
+  bool ok = true;
+  int statuses[5] = {0};
+  std::string first;
+  for (int i = 0; i < count; ++i) {
+    uint32_t st;
+    if (i % 2 == 0) {
+      st = static_cast<uint32_t>(rng.next()) & mask;
+    } else {
+      // near the decoding spheres: a random set of up to t exponents plus noise bits
+      const int nu = static_cast<int>(rng.below(code.t() + 1));
+      int e[3];
+      for (int j = 0; j < nu; ++j) e[j] = static_cast<int>(rng.below(code.field().order()));
+      st = code.syndrome_of_exponents(e, nu) | ((static_cast<uint32_t>(rng.below(4))) << (code.t() * code.field().degree()));
+    }
+    const BchResult a = code.decode(st);
+    const BchResult b = code.decode_search(st);
+    ++statuses[static_cast<int>(a.status)];
+    if (!same(a, b)) {
+      ok = false;
+      if (first.empty()) first = "state " + std::to_string(st) + ": " + describe(a) + " vs " + describe(b);
+    }
+  }
+  check(ok, std::string(name) + ": decoder equals exhaustive search on " + std::to_string(count) + " states" +
+                (first.empty() ? "" : " first: " + first));
+  std::printf("  %s statuses: zero %d corrected %d locator %d range %d check %d\n", name, statuses[0], statuses[1],
+              statuses[2], statuses[3], statuses[4]);
+}
+
+void test_bch_exhaustive_formal() {
+  const BchCodec& code = BchCodec::formal();
+  bool ok = true;
+  std::string first;
+  for (uint32_t st = 0; st < (1u << code.state_bits()); ++st) {
+    const BchResult a = code.decode(st), b = code.decode_search(st);
+    if (!same(a, b)) {
+      ok = false;
+      if (first.empty()) first = std::to_string(st) + ": " + describe(a) + " vs " + describe(b);
+    }
+  }
+  check(ok, "formal code: decoder equals search on all 4096 states" + (first.empty() ? "" : " first: " + first));
+}
+
+void test_bch_edges() {
+  const BchCodec& code = BchCodec::production();
+  // Check bits alone
+  check(code.decode(code.position_state(1018)).status == DecStatus::kCorrected &&
+            code.decode(code.position_state(1018)).position[0] == 1018,
+        "lone check bit 1018 corrected");
+  const uint32_t both = code.position_state(1018) ^ code.position_state(1019);
+  const BchResult r = code.decode(both);
+  check(r.status == DecStatus::kCorrected && r.count == 2 && r.position[0] == 1018 && r.position[1] == 1019,
+        "both check bits corrected");
+  // An exponent outside the shortened code
+  int e[1] = {1020};
+  uint32_t st = code.syndrome_of_exponents(e, 1);
+  check(code.decode(st).status == DecStatus::kFailRange, "exponent 1020 gives FAIL_RANGE");
+  check(code.decode(st | (1u << 30)).status == DecStatus::kFailRange, "FAIL_RANGE before the check bits");
+  // Three BCH errors in the column half with P0 clear: residual r0 = 1 makes four
+  int e3[3] = {1017 - 3, 1017 - 100, 1017 - 400};
+  st = code.syndrome_of_exponents(e3, 3);
+  check(code.decode(st).status == DecStatus::kFailCheck, "three column errors with even P0 give FAIL_CHECK");
+  check(code.decode(st | (1u << 30)).status == DecStatus::kCorrected, "three column errors with odd P0 corrected");
+  // Boundary positions
+  for (int p : {0, 509, 510, 987, 988, 1017}) {
+    const BchResult x = code.decode(code.position_state(p));
+    check(x.status == DecStatus::kCorrected && x.count == 1 && x.position[0] == p,
+          "single error at position " + std::to_string(p));
+  }
+}
+
+void test_rs() {
+  const RsCodec& rs = RsCodec::instance();
+  Xoshiro256 rng(named_seed("rs self"));
+  bool ok_zero = true, ok_fix = true, ok_nine = true;
+  int nine_fixed = 0;
+  for (int i = 0; i < 600; ++i) {
+    uint8_t cw[kRsN];
+    for (int n = 0; n < kRsK; ++n) cw[n] = static_cast<uint8_t>(rng.next());
+    rs.encode(cw);
+    uint8_t copy[kRsN];
+    std::memcpy(copy, cw, kRsN);
+    ok_zero &= rs.decode(copy).ok && std::memcmp(copy, cw, kRsN) == 0;
+    const int nerr = i < 500 ? 1 + i % 8 : 9;
+    int placed = 0;
+    std::vector<uint8_t> hit(kRsN, 0);
+    while (placed < nerr) {
+      const int n = static_cast<int>(rng.below(kRsN));
+      if (hit[n]) continue;
+      hit[n] = 1;
+      copy[n] ^= static_cast<uint8_t>(1 + rng.below(255));
+      ++placed;
+    }
+    uint8_t received[kRsN];
+    std::memcpy(received, copy, kRsN);
+    const RsResult r = rs.decode(copy);
+    if (nerr <= 8) {
+      ok_fix &= r.ok && r.count == nerr && std::memcmp(copy, cw, kRsN) == 0;
+    } else {
+      // Either refused and unchanged, or a codeword within 8 symbols
+      if (r.ok) {
+        ++nine_fixed;
+        int dist = 0;
+        for (int n = 0; n < kRsN; ++n) dist += copy[n] != received[n];
+        ok_nine &= dist <= 8 && dist == r.count;
+      } else {
+        ok_nine &= std::memcmp(copy, received, kRsN) == 0;
+      }
+    }
+  }
+  check(ok_zero, "RS: codewords decode unchanged");
+  check(ok_fix, "RS: 1 to 8 symbol errors corrected");
+  check(ok_nine, "RS: 9 symbol errors refused unchanged or decoded within 8");
+  std::printf("  RS: 9-error patterns decoded to another codeword: %d of 100\n", nine_fixed);
+
+  // Interleaved row
+  std::vector<uint8_t> row(kRowBytes);
+  for (int j = 0; j < kInfoBytes; ++j) row[j] = static_cast<uint8_t>(rng.next());
+  rs.encode_row(row.data());
+  std::vector<uint8_t> good = row;
+  for (int j = 0; j < 128; ++j) row[j] ^= 0xff;  // 8 symbols in each codeword
+  const int fixed = rs.decode_row(row.data());
+  check(fixed == 128 && row == good, "RS: a 128-byte burst in a row is corrected");
+}
+
+// Staircase window on a block stream
+
+struct StreamResult {
+  uint64_t payload_errors = 0;
+  uint64_t flagged_rows = 0;
+  uint64_t wrong_rows = 0;
+  uint64_t unflagged_wrong = 0;
+  int blocks = 0;
+  bool invariant = true;
+};
+
+StreamResult run_stream(const BchCodec& code, const WindowConfig& wc, int blocks, double ber, uint64_t seed,
+                        const std::function<void(int64_t, BitMatrix&)>& inject = nullptr) {
+  BlockPipeline pipe(code, wc);
+  BlockEncoder enc(code);
+  Xoshiro256 rng(seed);
+  const int n = code.half();
+  std::map<int64_t, BitMatrix> sent;
+  StreamResult out;
+  BitMatrix prev(n);
+  auto score = [&](const DepartedBlock& d) {
+    if (d.index >= blocks) return;
+    for (int r = 0; r < n; ++r) {
+      bool wrong = false;
+      for (int c = 0; c < n; ++c)
+        if (d.bits.get(r, c) != sent[d.index].get(r, c)) {
+          wrong = true;
+          if (c < code.row_info_bits()) ++out.payload_errors;
+        }
+      out.flagged_rows += d.flags[r];
+      out.wrong_rows += wrong;
+      out.unflagged_wrong += wrong && !d.flags[r];
+    }
+    ++out.blocks;
+  };
+  for (int64_t k = 0; k < blocks + 5; ++k) {
+    BitMatrix b(n);
+    for (int r = 0; r < n; ++r)
+      for (int c = 0; c < code.row_info_bits(); ++c) b.set(r, c, rng.next() & 1);
+    enc.encode(k == 0 ? nullptr : &prev, b);
+    prev = b;
+    sent[k] = b;
+    BitMatrix rx = b;
+    if (ber > 0)
+      for (int r = 0; r < n; ++r)
+        for (int c = 0; c < n; ++c)
+          if (rng.uniform() < ber) rx.flip(r, c);
+    if (inject) inject(k, rx);
+    for (const DepartedBlock& d : pipe.push(rx)) score(d);
+    if (k % 7 == 3) {
+      std::string why;
+      if (!pipe.window().check_invariant(&why)) {
+        out.invariant = false;
+        std::printf("  invariant broken at block %lld: %s\n", static_cast<long long>(k), why.c_str());
+      }
+    }
+  }
+  return out;
+}
+
+void test_window() {
+  const BchCodec& code = BchCodec::production();
+  WindowConfig wc;
+
+  // Clean stream: nothing flips
+  StreamResult clean = run_stream(code, wc, 4, 0.0, named_seed("window clean"));
+  check(clean.payload_errors == 0 && clean.flagged_rows == 0 && clean.invariant, "window: clean stream untouched");
+
+  // Moderate BER: everything corrected and the invariant holds
+  StreamResult mid = run_stream(code, wc, 8, 2e-3, named_seed("window 2e-3"));
+  check(mid.payload_errors == 0 && mid.flagged_rows == 0 && mid.invariant,
+        "window: BER 2e-3 corrected, invariant holds (" + std::to_string(mid.payload_errors) + " errors)");
+
+  // Stall pattern: 4 x 4 crossings of rows and columns in one block. The
+  // rows are flagged through their row set, and the row flags of the next
+  // block also mark the four rows whose components hold the stuck columns.
+  auto stall = [&](int64_t k, BitMatrix& b) {
+    if (k != 3) return;
+    for (int r : {10, 80, 200, 333})
+      for (int c : {20, 90, 210, 340}) b.flip(r, c);
+  };
+  StreamResult st = run_stream(code, wc, 6, 0.0, named_seed("window stall"), stall);
+  check(st.payload_errors == 16 && st.flagged_rows == 8 && st.unflagged_wrong == 0 && st.invariant,
+        "window: 16-error stall pattern flagged on its 4 rows (errors " + std::to_string(st.payload_errors) +
+            ", flagged " + std::to_string(st.flagged_rows) + ")");
+
+  // 1,000-bit burst along two rows of one block is corrected through the columns
+  auto burst = [&](int64_t k, BitMatrix& b) {
+    if (k != 3) return;
+    for (int i = 0; i < 1000; ++i) b.flip(100 + i / 510, i % 510);
+  };
+  StreamResult bu = run_stream(code, wc, 6, 0.0, named_seed("window burst"), burst);
+  check(bu.payload_errors == 0 && bu.flagged_rows == 0 && bu.invariant, "window: 1,000-bit burst corrected");
+
+  // Formal size
+  StreamResult fo = run_stream(BchCodec::formal(), wc, 30, 0.01, named_seed("window formal"));
+  check(fo.invariant, "window: formal size keeps the invariant at BER 1e-2");
+}
+
+
+// ---------------------------------------------------------------------------
+// Transmit to receive through the frame path
+
+struct Link {
+  TxModel tx;
+  RxModel rx;
+  Channel channel;
+  Xoshiro256 data;
+  std::vector<std::vector<Word>> sent;  // client words of each frame
+  std::vector<ClientOut> got;
+  std::vector<uint64_t> arrivals;  // cycle of every line word pushed
+  uint64_t cycle = 1;
+  double ber = 0;
+  int offset = 0;  // line bits dropped ahead of the first frame
+  std::vector<Word> carry;  // line bits not yet pushed
+  Word partial;
+  int partial_bits = 0;
+  std::function<bool(uint64_t)> valid = [](uint64_t) { return true; };
+
+  Link(const RxConfig& rc, const std::string& seed)
+      : rx(rc), channel(named_seed(seed + "/channel")), data(named_seed(seed + "/data")) {}
+
+  void push_word(const Word& w) {
+    while (!valid(cycle)) rx.advance(cycle++);
+    arrivals.push_back(cycle);
+    rx.push(cycle++, w);
+    ClientOut c;
+    while (rx.pop(c)) got.push_back(c);
+  }
+
+  // Line bits as a stream, with a leading offset of junk bits
+  void push_bits(const FrameWords& line) {
+    for (const Word& w : line) {
+      if (offset == 0) {
+        push_word(w);
+        continue;
+      }
+      // shift the stream down by `offset` bits: word = previous high bits, new low bits
+      Word out;
+      for (int b = 0; b < kWordBits; ++b) {
+        const int from = b - offset;
+        out.set_bit(b, from < 0 ? partial.bit(kWordBits + from) : w.bit(from));
+      }
+      partial = w;
+      push_word(out);
+    }
+  }
+
+  void send(int count, Mode mode, int fill = 0) {
+    std::vector<Word> payload(count);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = data.next();
+    (void)fill;
+    sent.push_back(payload);
+    FrameWords line = tx.build_frame(payload, mode);
+    if (ber > 0) channel.bsc(line, ber);
+    push_bits(line);
+  }
+
+  void finish() {
+    rx.advance(cycle + rx.config().latency + 2 * kFrameWords + 100);
+    ClientOut c;
+    while (rx.pop(c)) got.push_back(c);
+  }
+};
+
+struct Delivery {
+  int frames = 0;
+  int first_frame = -1;
+  uint64_t words = 0;
+  uint64_t bit_errors = 0;
+  uint64_t unflagged_errors = 0;
+  uint64_t flagged = 0;
+  uint64_t unprotected = 0;
+  uint64_t rs = 0;
+  bool order_ok = true;   // frame start, tlast and counts as sent
+  bool cycles_ok = true;  // strictly increasing client cycles
+};
+
+// Matches delivered frames to sent ones, from the first delivered frame start
+// Frames after lock up to skip_frames and the last tail_frames sent are not
+// counted: the window starts from an unprotected block after lock, and the
+// last blocks get no further periods once the line stops.
+// from_frame leaves out sent frames before it as well.
+Delivery compare(const Link& link, int skip_frames = 0, int tail_frames = 0, int from_frame = 0) {
+  Delivery d;
+  size_t i = 0;
+  while (i < link.got.size() && !(link.got[i].user & kUserFrameStart)) ++i;
+  if (i != 0) d.order_ok = false;
+  if (i >= link.got.size()) return d;
+  for (size_t f = 0; f < link.sent.size(); ++f) {
+    if (link.sent[f].empty()) continue;
+    Word diff = link.sent[f][0];
+    diff ^= link.got[i].data;
+    if (diff.popcount() < 40) {
+      d.first_frame = static_cast<int>(f);
+      break;
+    }
+  }
+  if (d.first_frame < 0) return d;
+  int frame = d.first_frame - 1;
+  size_t word = 0;
+  uint64_t last_cycle = 0;
+  for (; i < link.got.size(); ++i) {
+    const ClientOut& g = link.got[i];
+    if (g.user & kUserFrameStart) {
+      if (d.frames > 0 && word != link.sent[frame].size()) d.order_ok = false;
+      // frames with no payload deliver nothing
+      do {
+        ++frame;
+      } while (frame < static_cast<int>(link.sent.size()) && link.sent[frame].empty());
+      word = 0;
+      ++d.frames;
+    }
+    if (frame >= static_cast<int>(link.sent.size()) || word >= link.sent[frame].size()) {
+      d.order_ok = false;
+      break;
+    }
+    if (g.cycle <= last_cycle) d.cycles_ok = false;
+    last_cycle = g.cycle;
+    if (g.last != (word + 1 == link.sent[frame].size())) d.order_ok = false;
+    if (d.frames > skip_frames && frame >= from_frame && frame < static_cast<int>(link.sent.size()) - tail_frames) {
+      Word diff = link.sent[frame][word];
+      diff ^= g.data;
+      ++d.words;
+      d.bit_errors += diff.popcount();
+      if (!(g.user & kUserUncorrectable)) d.unflagged_errors += diff.popcount();
+      d.flagged += (g.user & kUserUncorrectable) != 0;
+      d.unprotected += (g.user & kUserUnprotected) != 0;
+      d.rs += (g.user & kUserRsMode) != 0;
+    }
+    ++word;
+  }
+  return d;
+}
+
+std::string describe(const Delivery& d) {
+  char buf[256];
+  std::snprintf(buf, sizeof(buf), "frames %d from %d, words %llu, errors %llu (unflagged %llu), flagged %llu, "
+                "unprotected %llu, rs %llu, order %d, cycles %d",
+                d.frames, d.first_frame, static_cast<unsigned long long>(d.words),
+                static_cast<unsigned long long>(d.bit_errors), static_cast<unsigned long long>(d.unflagged_errors),
+                static_cast<unsigned long long>(d.flagged), static_cast<unsigned long long>(d.unprotected),
+                static_cast<unsigned long long>(d.rs), d.order_ok, d.cycles_ok);
+  return buf;
+}
+
+
+// Directed vetoes on the formal size, where patterns can be found by search
+void test_window_vetoes() {
+  const BchCodec& code = BchCodec::formal();
+  const int n = code.half();
+  BlockEncoder enc(code);
+
+  // A nonzero codeword whose support lies in the column half
+  std::vector<int> column_word;
+  for (uint32_t m = 1; m < (1u << n) && column_word.empty(); ++m) {
+    std::vector<uint8_t> bits(code.length(), 0);
+    for (int p = 0; p < n; ++p) bits[p] = (m >> p) & 1;
+    if (code.state(bits) == 0)
+      for (int p = 0; p < n; ++p)
+        if ((m >> p) & 1) column_word.push_back(p);
+  }
+  check(!column_word.empty(), "formal code has a codeword inside the column half");
+
+  auto blocks = [&](int count) {
+    std::vector<BitMatrix> v;
+    Xoshiro256 rng(named_seed("vetoes"));
+    for (int k = 0; k < count; ++k) {
+      BitMatrix b(n);
+      for (int r = 0; r < n; ++r)
+        for (int c = 0; c < code.row_info_bits(); ++c) b.set(r, c, rng.next() & 1);
+      enc.encode(k ? &v.back() : nullptr, b);
+      v.push_back(b);
+    }
+    return v;
+  };
+  const std::vector<BitMatrix> clean = blocks(5);
+
+  // The codeword in column x of B_1: set 2 component x stays zero while set 1
+  // components see one error each, whose fixes cross into it
+  const int x = 5;
+  struct Case {
+    int passes;
+    int veto;
+    bool fixed;
+  };
+  for (const Case& cs : {Case{1, 1, false}, Case{1, 0, true}, Case{2, 1, true}, Case{2, 2, false}}) {
+    WindowConfig wc;
+    wc.passes = cs.passes;
+    wc.veto_passes = cs.veto;
+    wc.lanes = 4;
+    StaircaseWindow win(code, wc);
+    for (int k = 0; k < 4; ++k) {
+      BitMatrix b = clean[k];
+      if (k == 1)
+        for (int p : column_word) b.flip(p, x);
+      win.add_block(k, b, k == 0);
+    }
+    const bool zero_before = win.state(2, x) == 0;
+    const PeriodStats st = win.run_period(3);
+    const bool fixed = win.bits(1) == clean[1];
+    std::string why;
+    const bool inv = win.check_invariant(&why);
+    check(zero_before && fixed == cs.fixed && inv &&
+              st.veto_crossing == (cs.fixed && cs.veto == 0 ? 0 : static_cast<int>(column_word.size()) * std::min(cs.veto, cs.passes)),
+          "crossing veto, P = " + std::to_string(cs.passes) + ", veto passes " + std::to_string(cs.veto) +
+              ": fixed " + std::to_string(fixed) + ", crossing vetoes " + std::to_string(st.veto_crossing));
+  }
+
+  // A flip into the frozen B_0 is vetoed whole
+  {
+    WindowConfig wc;
+    wc.lanes = 4;
+    StaircaseWindow win(code, wc);
+    for (int k = 0; k < 5; ++k) {
+      BitMatrix b = clean[k];
+      if (k == 0) b.flip(7, 9);
+      win.add_block(k, b, k == 0);
+    }
+    win.freeze(0);
+    const PeriodStats st = win.run_period(4);
+    check(st.veto_frozen >= 1 && win.bits(0).get(7, 9) != clean[0].get(7, 9) && win.check_invariant(),
+          "flip into a frozen block vetoed (" + std::to_string(st.veto_frozen) + ")");
+  }
+
+  // A decode at a chain start that points into the known-zero block is vetoed
+  {
+    // row-half pattern whose syndrome is that of column position 3
+    std::vector<int> row_bits;
+    const uint32_t want = code.position_state(3);
+    for (uint32_t m = 1; m < (1u << n) && row_bits.empty(); ++m) {
+      std::vector<uint8_t> bits(code.length(), 0);
+      for (int p = 0; p < n; ++p) bits[n + p] = (m >> p) & 1;
+      if (code.state(bits) == want)
+        for (int p = 0; p < n; ++p)
+          if ((m >> p) & 1) row_bits.push_back(p);
+    }
+    WindowConfig wc;
+    wc.lanes = 4;
+    StaircaseWindow win(code, wc);
+    for (int k = 0; k < 2; ++k) {
+      BitMatrix b = clean[k];
+      if (k == 0)
+        for (int col : row_bits) b.flip(2, col);
+      win.add_block(k, b, k == 0);
+    }
+    const PeriodStats st = win.run_period(1);
+    // the column set then removes the errors through single-error decodes
+    check(!row_bits.empty() && st.veto_chain >= 1 && win.bits(0) == clean[0] && win.check_invariant(),
+          "chain start: a flip into the known-zero block is vetoed (" + std::to_string(row_bits.size()) + " errors, " +
+              std::to_string(st.veto_chain) + " vetoes)");
+  }
+
+  // G_MAX = 0 decodes nothing; a budget of one group decodes one group
+  {
+    WindowConfig wc;
+    wc.lanes = 4;
+    wc.g_max = 1;
+    StaircaseWindow win(code, wc);
+    for (int k = 0; k < 4; ++k) {
+      BitMatrix b = clean[k];
+      if (k == 2) {
+        b.flip(0, 3);
+        b.flip(9, 3);
+      }
+      win.add_block(k, b, k == 0);
+    }
+    const PeriodStats st = win.run_period(3);
+    check(st.budget_hit && st.groups_issued == 1 && st.corrected == 1, "group budget binds after one group");
+  }
+}
+
+void test_scrambler_and_overhead() {
+  // A 23-bit shift register, z(n) = z(n - 23) ^ z(n - 18), from all ones
+  FrameWords zero{};
+  scramble(zero);
+  uint32_t reg = (1u << 23) - 1;  // bit i holds z(n - 23 + i)
+  bool ok = true;
+  for (int n = 0; n < kFrameBits; ++n) {
+    const int z = n < 23 ? 1 : static_cast<int>((reg ^ (reg >> 5)) & 1u);
+    if (n >= 23) reg = (reg >> 1) | (static_cast<uint32_t>(z) << 22);
+    const int want = n < 48 ? 0 : z;
+    ok &= zero[n / kWordBits].bit(n % kWordBits) == want;
+  }
+  check(ok, "scrambler: x^23 + x^18 + 1 from all ones, alignment word in clear");
+
+  TxModel tx;
+  std::vector<Word> payload(200);
+  Xoshiro256 rng(named_seed("overhead"));
+  for (Word& w : payload)
+    for (uint64_t& x : w.w) x = rng.next();
+  FrameWords line = tx.build_frame(payload, Mode::kStaircase);
+  const FrameWords& plain = tx.last_unscrambled();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  ok = true;
+  for (int b = 0; b < 6; ++b) ok &= line[0].byte(b) == fas[b] && plain[0].byte(b) == fas[b];
+  check(ok, "alignment word sent in clear");
+  const Overhead oh = read_overhead(plain);
+  check(oh.mfas == 0 && oh.mode_byte == 0 && plain[0].byte(8) == 200 && oh.fill == 38, "overhead of frame 0");
+  // payload word 0 starts at row byte 16, fill bytes are zero
+  ok = true;
+  std::vector<uint8_t> bytes = frame_to_bytes(plain);
+  for (int b = 0; b < 64; ++b) ok &= bytes[16 + b] == payload[0].byte(b);
+  // payload byte 3808 is row 1 byte 16
+  ok &= bytes[kRowBytes + 16] == payload[3808 / 64].byte(3808 % 64);
+  for (int q = 200 * 64; q < 238 * 64; ++q) {
+    const int j = (q / 3808) * kRowBytes + 16 + q % 3808;
+    ok &= bytes[j] == 0;
+  }
+  check(ok, "payload placement and zero fill");
+
+  // every component of every full block is a codeword: rebuild two blocks
+  TxModel tx2;
+  std::vector<BitMatrix> blocks(4, BitMatrix(kBlockSize));
+  for (int f = 0; f < 6; ++f) {
+    std::vector<Word> pay(kPayloadWords);
+    for (Word& w : pay)
+      for (uint64_t& x : w.w) x = rng.next();
+    tx2.build_frame(pay, Mode::kStaircase);
+    const FrameWords& p = tx2.last_unscrambled();
+    for (int slot = 0; slot < kSlotsPerFrame; ++slot) {
+      const int u = kSlotsPerFrame * f + slot;
+      if (u / kBlockSize >= 3) continue;
+      for (int c = 0; c < kBlockSize; ++c) {
+        const int n = slot_bit_position(slot, c);
+        blocks[u / kBlockSize].set(u % kBlockSize, c, p[n / kWordBits].bit(n % kWordBits));
+      }
+    }
+  }
+  const BchCodec& code = BchCodec::production();
+  ok = true;
+  for (int k = 0; k < 3; ++k)
+    for (int c = 0; c < kBlockSize; ++c) {
+      std::vector<uint8_t> bits(2 * kBlockSize);
+      for (int r = 0; r < kBlockSize; ++r) bits[r] = k > 0 ? blocks[k - 1].get(r, c) : 0;
+      for (int j = 0; j < kBlockSize; ++j) bits[kBlockSize + j] = blocks[k].get(c, j);
+      ok &= code.state(bits) == 0;
+    }
+  check(ok, "transmitted blocks: every component of sets 0 to 2 is a codeword");
+
+  // RS frames: every interleaved codeword of every row has zero syndromes
+  TxModel tx3;
+  std::vector<Word> pay(kPayloadWords);
+  for (Word& w : pay)
+    for (uint64_t& x : w.w) x = rng.next();
+  tx3.build_frame(pay, Mode::kRs);
+  std::vector<uint8_t> rb = frame_to_bytes(tx3.last_unscrambled());
+  ok = true;
+  for (int r = 0; r < kFrameRows; ++r) {
+    std::vector<uint8_t> row(rb.begin() + r * kRowBytes, rb.begin() + (r + 1) * kRowBytes);
+    RsResult res[kRsInterleave];
+    ok &= RsCodec::instance().decode_row(row.data(), res) == 0;
+    for (auto& x : res) ok &= x.ok && x.count == 0;
+  }
+  check(ok && tx3.last_unscrambled()[0].byte(7) == 0xFF, "RS frame: codewords and announced mode");
+}
+
+
+void test_tx_mode_shadow() {
+  // A register value seen at the start of multiframe 1 is announced in it
+  // and applied in multiframe 2; one that arrives later in multiframe 1 (a
+  // middle or the last frame) is announced in 2 and applied in 3
+  for (int at : {0, 100, 254}) {
+    TxModel tx;
+    bool ok = true;
+    const std::vector<Word> payload(10);
+    for (int f = 0; f < 4 * kMfFrames; ++f) {
+      const Mode reg = f >= kMfFrames + at ? Mode::kRs : Mode::kStaircase;
+      tx.build_frame(payload, reg);
+      const int mf = f / kMfFrames;
+      const bool announced_rs = mf >= 2 || (mf == 1 && at == 0);
+      const bool applied_rs = mf >= 3 || (mf == 2 && at == 0);
+      ok &= (tx.announced_mode() == Mode::kRs) == announced_rs;
+      ok &= (tx.applied_mode() == Mode::kRs) == applied_rs;
+      ok &= tx.last_unscrambled()[0].byte(7) == (announced_rs ? 0xFF : 0x00);
+      ok &= tx.last_unscrambled()[0].byte(6) == f % kMfFrames;
+    }
+    check(ok, "transmit mode written at frame " + std::to_string(at) + " of a multiframe: two-stage shadow");
+  }
+}
+
+void test_link_clean() {
+  RxConfig rc;
+  for (int offset : {0, 1, 137, 511}) {
+    Link link(rc, "clean " + std::to_string(offset));
+    link.offset = offset;
+    for (int f = 0; f < 16; ++f) link.send(f == 9 ? 100 : (f == 11 ? 0 : kPayloadWords), Mode::kStaircase);
+    link.finish();
+    const Delivery d = compare(link);
+    const RxStatus st = link.rx.status();
+    check(d.first_frame >= 0 && d.first_frame <= 3 && d.frames >= 11 && d.bit_errors == 0 && d.flagged == 0 &&
+              d.order_ok && d.cycles_ok && st.in_frame && st.mf_locked && st.bit_offset == offset,
+          "clean link at bit offset " + std::to_string(offset) + ": " + describe(d));
+  }
+
+  // Client cycle = arrival of the line word with the last byte + L + D_RX
+  RxConfig rl;
+  rl.d_rx = 7;
+  Link link(rl, "latency");
+  for (int f = 0; f < 8; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  bool ok = !link.got.empty();
+  size_t i = 0;
+  while (i < link.got.size() && !(link.got[i].user & kUserFrameStart)) ++i;
+  const Delivery d = compare(link);
+  // frame d.first_frame starts at line word 255 * first_frame
+  for (size_t k = i, m = 0; k < link.got.size(); ++k, ++m) {
+    const uint64_t frame = d.first_frame + m / kPayloadWords;
+    const int word = static_cast<int>(m % kPayloadWords);
+    const int q = word * 64 + 63;
+    const int j = (q / 3808) * kRowBytes + 16 + q % 3808;
+    const uint64_t arrival = link.arrivals[frame * kFrameWords + j / 64];
+    ok &= link.got[k].cycle == arrival + 2541 + 7;
+  }
+  check(ok, "client cycle is the arrival of its last byte plus L plus D_RX");
+}
+
+void test_link_gapped() {
+  // Two valid words in three with L = 3561 keeps four periods and corrects
+  RxConfig rc;
+  rc.latency = 3561;
+  Link link(rc, "gapped");
+  link.valid = [](uint64_t c) { return c % 3 != 0; };
+  link.ber = 2e-3;
+  for (int f = 0; f < 40; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Delivery d = compare(link, 12, 4);
+  check(d.frames >= 30 && d.bit_errors == 0 && d.order_ok && d.cycles_ok,
+        "two words in three, L = 3561, BER 2e-3: " + describe(d));
+
+  // Random gaps: every client word still leaves L + D_RX after its last line word
+  RxConfig rr;
+  Link random_link(rr, "random gaps");
+  Xoshiro256 gaps(named_seed("random gaps"));
+  random_link.valid = [&gaps](uint64_t) { return gaps.below(10) < 7; };
+  for (int f = 0; f < 10; ++f) random_link.send(kPayloadWords, Mode::kStaircase);
+  random_link.finish();
+  const Delivery r = compare(random_link);
+  check(r.frames >= 7 && r.bit_errors == 0 && r.order_ok && r.cycles_ok, "random valid gaps: " + describe(r));
+}
+
+void test_link_errors() {
+  RxConfig rc;
+  Link link(rc, "ber 2e-3");
+  link.ber = 2e-3;
+  for (int f = 0; f < 40; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Delivery d = compare(link, 12, 4);
+  const Counters k = link.rx.counters();
+  check(d.frames >= 30 && d.bit_errors == 0 && d.flagged == 0 && k.corrected_ones + k.corrected_zeros > 5000,
+        "BER 2e-3 corrected after the warm-up: " + describe(d));
+
+  // 1,000-bit burst on the line, well after lock
+  Link burst(rc, "burst");
+  for (int f = 0; f < 24; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = burst.data.next();
+    burst.sent.push_back(payload);
+    FrameWords line = burst.tx.build_frame(payload, Mode::kStaircase);
+    if (f == 12) {
+      std::vector<Word> v(line.begin(), line.end());
+      Channel::burst(v, 70000, 1000);
+      for (int i = 0; i < kFrameWords; ++i) line[i] = v[i];
+    }
+    burst.push_bits(line);
+  }
+  burst.finish();
+  const Delivery b = compare(burst);
+  check(b.frames >= 18 && b.bit_errors == 0 && b.flagged == 0, "1,000-bit line burst corrected: " + describe(b));
+
+  // Stall: 4 x 4 crossings in one block are flagged, never delivered silently
+  Link stall(rc, "stall");
+  for (int f = 0; f < 24; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = stall.data.next();
+    stall.sent.push_back(payload);
+    FrameWords line = stall.tx.build_frame(payload, Mode::kStaircase);
+    // block 5 starts at slot 2550, frame 9 slot 246; put the pattern in block 6 rows 20.. of frame 12
+    if (f == 12) {
+      const int base = 12 * kSlotsPerFrame;
+      for (int r : {20, 30, 40, 50})
+        for (int c : {100, 150, 200, 250}) {
+          const int u = 6 * kBlockSize + r;
+          const int n = slot_bit_position(u - base, c);
+          line[n / kWordBits].flip_bit(n % kWordBits);
+        }
+    }
+    stall.push_bits(line);
+  }
+  stall.finish();
+  const Delivery s = compare(stall);
+  check(s.bit_errors == 16 && s.unflagged_errors == 0 && s.flagged > 0 && stall.rx.counters().uncorrectable_rows == 8,
+        "stall pattern flagged: " + describe(s) + ", rows " + std::to_string(stall.rx.counters().uncorrectable_rows));
+}
+
+void test_link_realign() {
+  RxConfig rc;
+  Link link(rc, "realign");
+  for (int f = 0; f < 10; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  // the line slips by 200 bits
+  link.offset = 200;
+  for (int f = 0; f < 24; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Counters k = link.rx.counters();
+  const RxStatus st = link.rx.status();
+  // flushes: first lock, multiframe lock lost at the old place, new place
+  check(k.oof_events == 1 && k.flushes == 3 && st.in_frame && st.mf_locked && st.bit_offset == 200,
+        "bit slip: out of frame, new position adopted with a flush (oof " + std::to_string(k.oof_events) +
+            ", flushes " + std::to_string(k.flushes) + ")");
+  // after the slip the delivered payload is right again
+  size_t last_start = 0;
+  int starts = 0;
+  for (size_t i = 0; i < link.got.size(); ++i)
+    if (link.got[i].user & kUserFrameStart) {
+      last_start = i;
+      ++starts;
+    }
+  bool found = false;
+  for (int f = 0; f < static_cast<int>(link.sent.size()); ++f) {
+    Word diff = link.sent[f][0];
+    diff ^= link.got[last_start].data;
+    if (diff.popcount() == 0 && f >= 28) found = true;
+  }
+  check(found && starts > 20, "delivery resumes after the slip");
+}
+
+
+void test_link_stop_and_overflow() {
+  // The line stops for 20,000 cycles in the middle of frame 12
+  RxConfig rc;
+  Link link(rc, "stop");
+  for (int f = 0; f < 30; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    link.sent.push_back(payload);
+    const FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    for (int i = 0; i < kFrameWords; ++i) {
+      if (f == 12 && i == 100) {
+        const uint64_t resume = link.cycle + 20000;
+        while (link.cycle < resume) link.rx.advance(link.cycle++);
+        ClientOut c;
+        while (link.rx.pop(c)) link.got.push_back(c);
+      }
+      link.push_word(line[i]);
+    }
+  }
+  link.finish();
+  const Delivery d = compare(link);
+  bool latency_ok = true;
+  for (const ClientOut& c : link.got) latency_ok &= c.cycle > 0;
+  check(d.bit_errors == 0 && d.order_ok && d.cycles_ok && latency_ok && d.frames >= 26,
+        "line stopped for 20,000 cycles mid-frame: " + describe(d));
+
+  // L above the memory at one word a cycle: words leave early, flagged
+  RxConfig rl;
+  rl.latency = 3000;
+  Link over(rl, "overflow");
+  for (int f = 0; f < 24; ++f) over.send(kPayloadWords, Mode::kStaircase);
+  const uint64_t stream_end = over.cycle - 1;
+  over.finish();
+  const Delivery o = compare(over);
+  const Counters k = over.rx.counters();
+  // every word that leaves while the line still runs is pushed out early
+  int during = 0, unflagged = 0;
+  for (const ClientOut& c : over.got)
+    if (c.cycle <= stream_end) {
+      ++during;
+      unflagged += !(c.user & kUserUnprotected);
+    }
+  const uint64_t aligned_words = 23 * kFrameWords;  // from the confirming frame on
+  check(k.early_departures == aligned_words - 2560 && during > 0 && unflagged == 0 && o.bit_errors == 0 && o.cycles_ok,
+        "L = 3000 at one word a cycle: early departures " + std::to_string(k.early_departures) + ", words out " +
+            std::to_string(during) + " during the stream, " + std::to_string(unflagged) + " not flagged");
+}
+
+
+void test_link_fas_loss() {
+  // The FAS is damaged in frames 10 to 34; the position never changes
+  RxConfig rc;
+  Link link(rc, "fas loss");
+  bool lof_seen = false, oof_seen = false;
+  int lof_raised_at = -1;
+  for (int f = 0; f < 70; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    link.sent.push_back(payload);
+    FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    if (f >= 10 && f < 35) line[0].w[0] ^= 0xFFull;  // 8 bit errors in the FAS
+    link.push_bits(line);
+    const RxStatus st = link.rx.status();
+    oof_seen |= !st.in_frame;
+    if (st.lof && !lof_seen) lof_raised_at = f;
+    lof_seen |= st.lof;
+  }
+  link.finish();
+  const Counters k = link.rx.counters();
+  const RxStatus st = link.rx.status();
+  const Delivery d = compare(link);
+  // OOF at the fifth bad FAS (frame 14), LOF 16 frame times later (frame 30)
+  check(oof_seen && k.oof_events == 1 && k.flushes == 1 && lof_raised_at == 30 && st.in_frame && !st.lof &&
+            d.bit_errors == 0 && d.frames >= 66,
+        "FAS lost for 25 frames: OOF, LOF at frame " + std::to_string(lof_raised_at) + ", same position kept (" +
+            describe(d) + ")");
+}
+
+void test_link_modes() {
+  // Staircase to RS and back under traffic, with errors
+  RxConfig rc;
+  Link link(rc, "modes");
+  link.ber = 5e-4;
+  const int total = 3 * kMfFrames + 40;
+  for (int f = 0; f < total; ++f) {
+    // the register goes to RS in frame 100 of multiframe 0 and back in frame 30 of multiframe 2
+    const Mode reg = (f >= 100 && f < 2 * kMfFrames + 30) ? Mode::kRs : Mode::kStaircase;
+    link.send(kPayloadWords, reg);
+  }
+  link.finish();
+  const Delivery d = compare(link, 12, 4);
+  // RS is applied from multiframe 2 (announced in 1); back to staircase from multiframe 4, beyond this run
+  check(d.bit_errors == 0 && d.rs > 0 && d.order_ok && d.cycles_ok, "mode switch to RS under traffic: " + describe(d));
+  check(link.rx.status().mode == Mode::kRs && link.rx.counters().uncorrectable_codewords == 0,
+        "receiver follows the majority announcement");
+
+  // RS from reset, then back to staircase: the register changes in frame 260
+  // (multiframe 1), staircase is announced in multiframe 2 and applied from
+  // frame 765, where the first block pairs with a known-zero block
+  Link back(rc, "modes back");
+  back.ber = 5e-4;
+  const int sent_back = 3 * kMfFrames + 60;
+  for (int f = 0; f < sent_back; ++f) back.send(kPayloadWords, f < 260 ? Mode::kRs : Mode::kStaircase);
+  back.finish();
+  // Until its first vote the receiver decodes the RS stream as staircase
+  const Delivery first_mf = compare(back, 0, sent_back - kMfFrames, 0);
+  std::printf("  RS frames before the first vote, decoded as staircase: %s\n", describe(first_mf).c_str());
+  const Delivery all_after = compare(back, 0, 4, kMfFrames + 5);
+  check(back.rx.status().mode == Mode::kStaircase && all_after.bit_errors == 0 && all_after.flagged == 0 &&
+            all_after.unprotected == 0 && all_after.rs > 0 && all_after.rs < all_after.words,
+        "RS to staircase under traffic, chain start protected: " + describe(all_after));
+}
+
+}  // namespace
+
+int main() {
+  test_fields();
+  test_bch_encode(BchCodec::production(), "t=3");
+  test_bch_encode(BchCodec::formal(), "t=2");
+  test_bch_edges();
+  test_bch_decode_patterns(BchCodec::production(), "t=3");
+  test_bch_decode_patterns(BchCodec::formal(), "t=2");
+  test_bch_exhaustive_formal();
+  test_bch_vs_search(BchCodec::production(), "t=3", 20000);
+  test_rs();
+  test_window();
+  test_window_vetoes();
+  test_scrambler_and_overhead();
+  test_tx_mode_shadow();
+  test_link_clean();
+  test_link_gapped();
+  test_link_errors();
+  test_link_realign();
+  test_link_fas_loss();
+  test_link_stop_and_overflow();
+  test_link_modes();
+  std::printf("%d passed, %d failed\n", g_passed, g_failed);
+  return g_failed ? 1 : 0;
+}
