@@ -468,7 +468,10 @@ is in group *c* div 16, and group 31 has 14). A group counts when at least
 one of its components has nonzero state at the start of the step. Once
 G_MAX groups have counted in a period, no further group is decoded in it.
 Groups that do not count, sets with no such group and passes after all live
-states are zero change nothing, and the design may skip them.
+states are zero change nothing, and the design may skip them. A group whose
+nonzero components all failed to decode and have not changed since also
+changes nothing, because decoding depends on the state alone. It can be
+skipped too, but it still counts.
 
 In a block's last period its row set (*d* = 3) runs after its column set
 (*d* = 2), so the row set decides the bits that the two sets dispute. Sets

@@ -1,0 +1,842 @@
+// Unit testbench of the staircase decode core (syndrome store, scheduler, decoders)
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vdsn_sc_decode_core.h"
+#include "Vdsn_sc_decode_core___024root.h"
+#include "core_store_access.h"
+#include "dsn_model.h"
+
+namespace {
+
+using dsn::BchCodec;
+using dsn::BitMatrix;
+using dsn::StaircaseWindow;
+
+constexpr int kN = dsn::kBlockSize;
+constexpr int kFrameWords = dsn::kFrameWords;
+constexpr int kWindowWords = 2560;
+constexpr int kArrivalLatency = 3;
+constexpr int kTSched = 496;
+constexpr int kTIssue = 432;
+constexpr int kCWait = 128;
+constexpr int kGMax = 384;
+constexpr int kTags = 8;
+
+// Packed layouts of the package structs, least significant field first
+constexpr int kRowSynW = 45;
+constexpr int kFlipW = 22;
+constexpr int kFlipGroup = 48;
+
+template <typename W>
+void put_bits(W& wide, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    const int n = lsb + i;
+    const uint32_t mask = 1u << (n & 31);
+    if ((value >> i) & 1u)
+      wide[n >> 5] |= mask;
+    else
+      wide[n >> 5] &= ~mask;
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& wide, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; ++i) {
+    const int n = lsb + i;
+    v |= static_cast<uint64_t>((wide[n >> 5] >> (n & 31)) & 1u) << i;
+  }
+  return v;
+}
+
+// Where every frame bit lives: slot and column
+struct Place {
+  int slot;
+  int column;
+};
+
+const std::vector<Place>& frame_places() {
+  static std::vector<Place> places;
+  if (places.empty()) {
+    places.resize(dsn::kFrameBits);
+    for (int slot = 0; slot < dsn::kSlotsPerFrame; ++slot)
+      for (int col = 0; col < kN; ++col) places[dsn::slot_bit_position(slot, col)] = {slot, col};
+  }
+  return places;
+}
+
+struct CaseConfig {
+  std::string name;
+  int blocks = 12;                 // staircase blocks sent after the RS frame
+  int passes = 4;
+  int veto_passes = 2;
+  int latency = 2541;
+  double valid_rate = 1.0;         // share of cycles with a word
+  double ready_rate = 0.8;         // window memory takes a flip group
+  uint64_t seed = 1;
+  std::function<void(int64_t, BitMatrix&, dsn::Xoshiro256&)> errors;
+  std::function<int(int64_t)> passes_for;  // by set k of the period, else `passes`
+  // Expectations beyond bit-exactness
+  bool expect_veto_frozen = false;
+  bool expect_veto_crossing = false;
+  bool expect_flags = false;
+  bool report_gating = false;
+  double min_gated = 0.0;
+};
+
+struct CaseResult {
+  bool pass = true;
+  std::string why;
+  uint64_t cycles = 0;
+  uint64_t dec_active = 0;
+  uint64_t flips = 0;
+  uint64_t flagged_rows = 0;
+  int near_peak = 0;
+  int arriving_peak = 0;
+  int overruns = 0;
+  int latest_issue = 0;  // cycles after the period start
+  dsn::PeriodStats totals;
+};
+
+class CoreBench {
+ public:
+  explicit CoreBench(const CaseConfig& cfg)
+      : cfg_(cfg),
+        code_(BchCodec::production()),
+        window_(code_, window_config(cfg)),
+        rng_(cfg.seed),
+        dut_(std::make_unique<Vdsn_sc_decode_core>(&context_)) {}
+
+  CaseResult run();
+
+ private:
+  static dsn::WindowConfig window_config(const CaseConfig& cfg) {
+    dsn::WindowConfig w;
+    w.passes = std::max(1, cfg.passes);
+    w.veto_passes = cfg.veto_passes;
+    w.g_max = kGMax;
+    return w;
+  }
+
+  struct Block {
+    BitMatrix received;   // error pattern as it arrived
+    BitMatrix stored;     // with every flip the core sent
+    uint64_t first_cycle = 0;
+    uint64_t complete_cycle = 0;
+    bool started = false;
+    bool complete = false;
+    bool in_model = false;
+    bool frozen = false;
+    bool flags_seen = false;
+    std::vector<uint8_t> expected_flags;
+    bool flags_known = false;
+  };
+
+  struct Period {
+    int64_t newest;       // set k
+    uint64_t start;
+    bool executed = false;
+  };
+
+  struct Event {
+    // row states and column loads that the arrival unit delivers at a cycle
+    std::vector<std::pair<int64_t, int>> rows;  // block, row
+    int64_t complete = -1;
+  };
+
+  void fail(const std::string& why) {
+    if (result_.pass) {
+      result_.pass = false;
+      result_.why = why + " (cycle " + std::to_string(cycle_) + ")";
+    }
+  }
+
+  int64_t block_of(int64_t frame, int slot, int* row) const {
+    // frame numbers count from the first staircase frame, MFAS 0
+    const int64_t mf = frame >= 0 ? frame / dsn::kMfFrames : -1;
+    const int f = static_cast<int>(frame - mf * dsn::kMfFrames);
+    const int u = dsn::kSlotsPerFrame * f + slot;
+    *row = u % kN;
+    return mf * dsn::kBlocksPerMf + u / kN;
+  }
+
+  Block& block(int64_t index) {
+    Block& b = blocks_[index];
+    if (b.received.size() == 0) {
+      b.received = BitMatrix(kN);
+      if (index >= 0 && cfg_.errors) cfg_.errors(index, b.received, rng_);
+      b.stored = b.received;
+    }
+    return b;
+  }
+
+  uint32_t row_state(const BitMatrix& m, int row) const {
+    uint32_t s = 0;
+    for (int col = 0; col < kN; ++col)
+      if (m.get(row, col)) s ^= code_.position_state(kN + col);
+    return s;
+  }
+
+  uint32_t column_state(const BitMatrix& m, int col) const {
+    uint32_t s = 0;
+    for (int row = 0; row < kN; ++row)
+      if (m.get(row, col)) s ^= code_.position_state(row);
+    return s;
+  }
+
+  void drive_word();
+  void drive_arrival();
+  void run_model(uint64_t now);
+  void execute_period(Period& p);
+  void check_period_flips(int64_t k);
+  void take_flips();
+  void take_flags();
+  void shadow_check(const char* when);
+  void tick();
+  int passes_for(int64_t k) const { return cfg_.passes_for ? cfg_.passes_for(k) : cfg_.passes; }
+
+  CaseConfig cfg_;
+  const BchCodec& code_;
+  StaircaseWindow window_;
+  dsn::Xoshiro256 rng_;
+  VerilatedContext context_;
+  std::unique_ptr<Vdsn_sc_decode_core> dut_;
+  CaseResult result_;
+
+  uint64_t cycle_ = 0;
+  uint64_t seq_ = 0;            // words sent, so the window address is seq mod 2560
+  int64_t frame_ = -1;          // current frame, -1 is the RS frame with MFAS 254
+  int word_index_ = 0;
+  bool stream_done_ = false;
+  int64_t last_block_ = 0;
+  std::map<int64_t, Block> blocks_;
+  std::map<int64_t, uint64_t> frame_seq_;      // sequence number of word 0
+  std::map<uint64_t, Event> events_;
+  std::vector<Period> periods_;
+  std::map<int, std::pair<int64_t, int>> addr_word_;  // window address -> frame, word
+
+  // flips
+  std::set<std::pair<int, int>> rtl_flips_;        // (addr, bit), XOR set
+  std::set<std::pair<int, int>> model_flips_;
+  std::vector<std::pair<uint64_t, int>> landing_;   // cycle, count
+  bool trace_ = std::getenv("CORE_TRACE") != nullptr;
+  int state_cycles_[8] = {};
+  int issued_ = 0, stalled_ = 0, deep_route_ = 0, deep_flip_ = 0;
+};
+
+void CoreBench::tick() {
+  dut_->clk = 0;
+  dut_->eval();
+  context_.timeInc(1);
+  dut_->clk = 1;
+  dut_->eval();
+  context_.timeInc(1);
+}
+
+// One frame-aligned word a cycle, or a gap
+void CoreBench::drive_word() {
+  auto& w = dut_->word_i;
+  for (int i = 0; i < static_cast<int>(w.Words); ++i) w[i] = 0;
+  const bool gap = cfg_.valid_rate < 1.0 && rng_.uniform() >= cfg_.valid_rate;
+  if (stream_done_ || gap) return;
+
+  const int64_t frame = frame_;
+  const int index = word_index_;
+  const int mfas = static_cast<int>((frame + dsn::kMfFrames) % dsn::kMfFrames);
+  const bool staircase = frame >= 0;
+  const int addr = static_cast<int>(seq_ % kWindowWords);
+  if (index == 0) frame_seq_[frame] = seq_;
+  addr_word_[addr] = {frame, index};
+
+  put_bits(w, 543, 1, 1);
+  put_bits(w, 19, 12, addr);
+  put_bits(w, 11, 8, index);
+  put_bits(w, 3, 8, mfas);
+  put_bits(w, 2, 1, 1);
+  put_bits(w, 1, 1, staircase ? 0 : 1);
+
+  // arrival events of the bits this word completes
+  if (staircase) {
+    const auto& places = frame_places();
+    for (int b = 0; b < 512; ++b) {
+      const Place pl = places[index * 512 + b];
+      int row = 0;
+      const int64_t blk = block_of(frame, pl.slot, &row);
+      if (row == 0 && pl.column == 0) {
+        Block& bl = block(blk);
+        bl.started = true;
+        bl.first_cycle = cycle_;
+        if (blk >= 1) {
+          periods_.push_back({blk - 1, cycle_});
+          dut_->passes_i = passes_for(blk - 1);
+        }
+      }
+      if (pl.column == kN - 1) {
+        Event& ev = events_[cycle_ + kArrivalLatency];
+        ev.rows.push_back({blk, row});
+        if (row == kN - 1) {
+          Block& bl = block(blk);
+          bl.complete = true;
+          bl.complete_cycle = cycle_;
+          ev.complete = blk;
+        }
+      }
+    }
+  }
+
+  ++seq_;
+  if (++word_index_ == kFrameWords) {
+    word_index_ = 0;
+    ++frame_;
+    int row = 0;
+    if (block_of(frame_, 0, &row) > last_block_) stream_done_ = true;
+  }
+}
+
+void CoreBench::drive_arrival() {
+  auto& rows = dut_->row_syn_i;
+  for (int i = 0; i < static_cast<int>(rows.Words); ++i) rows[i] = 0;
+  auto& col = dut_->col_load_i;
+  put_bits(col, 16323, 1, 0);
+  dut_->complete_i = 0;
+  auto it = events_.find(cycle_);
+  if (it == events_.end()) return;
+  const Event& ev = it->second;
+  if (ev.rows.size() > 16) fail("more than 16 rows in a word");
+  for (size_t i = 0; i < ev.rows.size() && i < 16; ++i) {
+    const int64_t blk = ev.rows[i].first;
+    const int row = ev.rows[i].second;
+    const int lsb = static_cast<int>(i) * kRowSynW;
+    put_bits(rows, lsb, 32, row_state(block(blk).received, row));
+    put_bits(rows, lsb + 32, 9, row);
+    put_bits(rows, lsb + 41, 3, static_cast<uint64_t>(blk & 127) & 7);
+    put_bits(rows, lsb + 44, 1, 1);
+  }
+  if (ev.complete >= 0) {
+    const int64_t blk = ev.complete;
+    const BitMatrix& m = block(blk).received;
+    for (int c = 0; c < kN; ++c) put_bits(col, 32 * c, 32, column_state(m, c));
+    put_bits(col, 16320, 3, static_cast<uint64_t>(blk & 127) & 7);
+    put_bits(col, 16323, 1, 1);
+    dut_->complete_i = static_cast<uint8_t>(0x8 | ((blk & 127) & 7));
+  }
+  events_.erase(it);
+}
+
+// The reference window runs each period once set k is complete or C_WAIT has passed
+void CoreBench::run_model(uint64_t now) {
+  // blocks join the model when they complete, in order
+  for (auto& kv : blocks_) {
+    Block& b = kv.second;
+    if (kv.first < 0 || b.in_model || !b.complete || b.complete_cycle > now) continue;
+    bool ready = true;
+    for (auto& p : periods_)
+      if (!p.executed && p.newest < kv.first) ready = false;  // an older period first
+    if (!ready) continue;
+    window_.add_block(kv.first, b.received, kv.first == 0, true);
+    b.in_model = true;
+  }
+  for (auto& p : periods_) {
+    if (p.executed) continue;
+    auto it = blocks_.find(p.newest);
+    const bool complete = it != blocks_.end() && it->second.complete &&
+                          it->second.complete_cycle <= p.start + kCWait;
+    if (!complete && now < p.start + kCWait) break;
+    if (complete && !it->second.in_model) break;
+    execute_period(p);
+  }
+}
+
+void CoreBench::execute_period(Period& p) {
+  const int64_t k = p.newest;
+  for (auto& kv : blocks_) {
+    Block& b = kv.second;
+    if (kv.first < 0 || !b.in_model || b.frozen) continue;
+    const bool by_time = b.first_cycle + cfg_.latency < p.start + kTSched;
+    if (kv.first <= k - 4 || by_time) {
+      window_.freeze(kv.first);
+      b.frozen = true;
+      b.expected_flags = window_.nonzero_components(kv.first);
+      b.flags_known = true;
+    }
+  }
+  auto it = blocks_.find(k);
+  const bool newest_live = it != blocks_.end() && it->second.complete &&
+                           it->second.complete_cycle <= p.start + kCWait;
+  dsn::WindowConfig wc = window_.config();
+  wc.passes = std::max(1, passes_for(k));
+  window_.set_config(wc);
+  const dsn::PeriodStats st = window_.run_period(k, newest_live);
+  result_.totals.groups_issued += st.groups_issued;
+  result_.totals.corrected += st.corrected;
+  result_.totals.flips += st.flips;
+  result_.totals.veto_status += st.veto_status;
+  result_.totals.veto_frozen += st.veto_frozen;
+  result_.totals.veto_chain += st.veto_chain;
+  result_.totals.veto_crossing += st.veto_crossing;
+  if (st.budget_hit) result_.totals.budget_hit = true;
+  if (trace_)
+    std::printf("  model period of set %lld: passes %d, groups %d, corrected %d, budget %s\n",
+                static_cast<long long>(k), st.passes_run, st.groups_issued, st.corrected,
+                st.budget_hit ? "hit" : "left");
+  for (const dsn::FlipRecord& fl : window_.take_flips()) {
+    const int64_t mf = fl.block / dsn::kBlocksPerMf;
+    const int u = static_cast<int>(fl.block % dsn::kBlocksPerMf) * kN + fl.row;
+    const int64_t frame = mf * dsn::kMfFrames + u / dsn::kSlotsPerFrame;
+    const int n = dsn::slot_bit_position(u % dsn::kSlotsPerFrame, fl.column);
+    const uint64_t seq = frame_seq_.at(frame) + n / 512;
+    const std::pair<int, int> key{static_cast<int>(seq % kWindowWords), n % 512};
+    if (!model_flips_.erase(key)) model_flips_.insert(key);
+  }
+  p.executed = true;
+  // old blocks leave the model
+  for (auto& kv : blocks_)
+    if (kv.second.in_model && kv.first <= k - 7 && window_.has(kv.first)) window_.release(kv.first);
+}
+
+void CoreBench::take_flips() {
+  if (!(dut_->flip_valid_o && dut_->flip_ready_i)) return;
+  const auto& flips = dut_->flip_o;
+  int count = 0;
+  const auto& places = frame_places();
+  for (int i = 0; i < kFlipGroup; ++i) {
+    const uint64_t f = get_bits(flips, i * kFlipW, kFlipW);
+    if (!((f >> 21) & 1)) continue;
+    const int addr = static_cast<int>((f >> 9) & 0xfff);
+    const int bit = static_cast<int>(f & 0x1ff);
+    ++count;
+    ++result_.flips;
+    const std::pair<int, int> key{addr, bit};
+    if (!rtl_flips_.erase(key)) rtl_flips_.insert(key);
+    // the testbench's copy of the stored bits
+    auto aw = addr_word_.find(addr);
+    if (aw == addr_word_.end()) {
+      fail("flip to an address never written");
+      continue;
+    }
+    const Place pl = places[aw->second.second * 512 + bit];
+    int row = 0;
+    const int64_t blk = block_of(aw->second.first, pl.slot, &row);
+    auto bi = blocks_.find(blk);
+    if (bi == blocks_.end()) {
+      fail("flip into an unknown block");
+      continue;
+    }
+    if (bi->second.frozen) fail("flip into a frozen block " + std::to_string(blk));
+    bi->second.stored.flip(row, pl.column);
+  }
+  if (count == 0) fail("flip group offered with no flip");
+  landing_.push_back({cycle_ + 1 + rng_.below(12), count});
+}
+
+void CoreBench::take_flags() {
+  const auto& fl = dut_->flags_o;
+  if (!get_bits(fl, 514, 1)) return;
+  const int tag = static_cast<int>(get_bits(fl, 511, 3));
+  const bool prot = get_bits(fl, 510, 1);
+  // the oldest started block with this tag and no flags yet
+  int64_t blk = INT64_MIN;
+  for (auto& kv : blocks_) {
+    if (kv.first < 0 || !kv.second.started || kv.second.flags_seen) continue;
+    if ((kv.first & 127 & 7) != tag) continue;
+    blk = kv.first;
+    break;
+  }
+  if (blk == INT64_MIN) {
+    fail("flags for no block, tag " + std::to_string(tag));
+    return;
+  }
+  Block& b = blocks_[blk];
+  b.flags_seen = true;
+  if (cycle_ > b.first_cycle + cfg_.latency) fail("flags after the first departure of block " + std::to_string(blk));
+  // a block cut off by the end of the stream never completes
+  if (blk > last_block_) return;
+  if (!prot) fail("block " + std::to_string(blk) + " flagged unprotected");
+  // set final: the model's state of the block's own set
+  std::vector<uint8_t> expect = b.flags_known ? b.expected_flags : window_.nonzero_components(blk);
+  int rows = 0;
+  for (int r = 0; r < kN; ++r) {
+    const bool got = get_bits(fl, r, 1);
+    rows += got;
+    if (got != (expect[r] != 0)) {
+      fail("row flag " + std::to_string(r) + " of block " + std::to_string(blk));
+      break;
+    }
+  }
+  if (dut_->uncorr_rows_o != rows) fail("uncorrectable row count");
+  result_.flagged_rows += rows;
+}
+
+// Every stored state equals the state of the stored bits, and the model's state
+void CoreBench::shadow_check(const char* when) {
+  auto* root = dut_->rootp;
+  for (int tag = 0; tag < kTags; ++tag) {
+    if (!core_tag_mapped(root, tag)) continue;
+    const int slot = core_tag_slot(root, tag);
+    // newest block with this tag that the model holds whole
+    int64_t set = INT64_MIN;
+    for (auto& kv : blocks_)
+      if (kv.first >= 0 && (kv.first & 7) == tag && kv.second.in_model && window_.has(kv.first)) set = kv.first;
+    if (set == INT64_MIN) continue;
+    if (set > 0 && !window_.has(set - 1)) continue;  // dead set
+    for (int c = 0; c < kN; ++c) {
+      const uint32_t rtl = core_store_state(root, slot, c);
+      uint32_t bits = row_state(blocks_[set].stored, c);
+      if (set > 0) bits ^= column_state(blocks_[set - 1].stored, c);
+      const uint32_t model = window_.state(set, c);
+      if (rtl != bits) {
+        char buf[160];
+        std::snprintf(buf, sizeof buf, "%s: set %lld component %d stores %08x, bits give %08x", when,
+                      static_cast<long long>(set), c, rtl, bits);
+        fail(buf);
+        return;
+      }
+      if (rtl != model) {
+        char buf[160];
+        std::snprintf(buf, sizeof buf, "%s: set %lld component %d stores %08x, model %08x", when,
+                      static_cast<long long>(set), c, rtl, model);
+        fail(buf);
+        return;
+      }
+    }
+  }
+}
+
+void CoreBench::check_period_flips(int64_t k) {
+  if (rtl_flips_ != model_flips_) {
+    char buf[200];
+    std::snprintf(buf, sizeof buf, "period of set %lld: %zu flip bits from the core, %zu from the model",
+                  static_cast<long long>(k), rtl_flips_.size(), model_flips_.size());
+    fail(buf);
+    if (trace_) {
+      for (const auto& f : rtl_flips_)
+        if (!model_flips_.count(f)) std::printf("  core only: addr %d bit %d\n", f.first, f.second);
+      for (const auto& f : model_flips_)
+        if (!rtl_flips_.count(f)) std::printf("  model only: addr %d bit %d\n", f.first, f.second);
+    }
+  }
+  rtl_flips_.clear();
+  model_flips_.clear();
+}
+
+CaseResult CoreBench::run() {
+  // frame geometry tells when the stream ends
+  int row = 0;
+  last_block_ = cfg_.blocks - 1;
+  (void)row;
+
+  dut_->rst_n = 0;
+  dut_->test_mode_i = 0;
+  dut_->latency_i = cfg_.latency;
+  dut_->passes_i = cfg_.passes;
+  dut_->veto_passes_i = cfg_.veto_passes;
+  dut_->flip_ready_i = 0;
+  dut_->flips_idle_i = 1;
+  for (int i = 0; i < 4; ++i) tick();
+  dut_->rst_n = 1;
+  tick();
+
+  // run until every block has departed
+  const uint64_t watchdog = 600ull * (cfg_.blocks + 8) * 2 + static_cast<uint64_t>(cfg_.latency) * 2;
+  uint64_t gated_from = 0;
+  int64_t last_period_checked = -1;
+  while (result_.pass) {
+    if (cycle_ > watchdog) {
+      fail("watchdog");
+      break;
+    }
+    dut_->clk = 0;
+    drive_word();
+    drive_arrival();
+    dut_->flip_ready_i = rng_.uniform() < cfg_.ready_rate;
+    int pending = 0;
+    for (auto& l : landing_)
+      if (l.first > cycle_) pending += l.second;
+    dut_->flips_idle_i = pending == 0 && !(dut_->flip_valid_o && dut_->flip_ready_i);
+    dut_->eval();
+
+    take_flips();
+    take_flags();
+    if (trace_) {
+      auto* r = dut_->rootp;
+      const int st = r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__state_q;
+      ++state_cycles_[st & 7];
+      if (r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__issue_now) {
+        ++issued_;
+        if (std::getenv("CORE_TRACE_ISSUE"))
+          std::printf("  [%llu] issue pass %d group %d\n", static_cast<unsigned long long>(cycle_),
+                      r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__pass_q,
+                      r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__group_pick);
+      }
+      if (std::getenv("CORE_TRACE_ISSUE") && r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_veto__DOT__accepted)
+        std::printf("  [%llu] result accepted %04x\n", static_cast<unsigned long long>(cycle_),
+                    r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_veto__DOT__accepted);
+      else if (st == 4) ++stalled_;
+      if (r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__route_out_q > 24) ++deep_route_;
+      if (r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__flip_out_q > 24) ++deep_flip_;
+    }
+    if (dut_->overrun_o) {
+      ++result_.overruns;
+      fail("overrun");
+    }
+    if (dut_->rootp->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__issue_now && !periods_.empty())
+      result_.latest_issue = std::max(result_.latest_issue, static_cast<int>(cycle_ - periods_.back().start));
+    if (cycle_ >= gated_from) {
+      ++result_.cycles;
+      result_.dec_active += dut_->dec_active_o;
+    }
+
+    // a period start: the previous sequence has landed
+    for (auto& p : periods_) {
+      if (p.start == cycle_ && p.newest > last_period_checked) {
+        if (trace_) {
+          std::printf("  [%llu] period of set %lld: issued %d, issue stalls %d (route deep %d, flip deep %d), "
+                      "cycles drain %d select %d wait %d issue %d end %d\n",
+                      static_cast<unsigned long long>(cycle_), static_cast<long long>(p.newest - 1), issued_,
+                      stalled_, deep_route_, deep_flip_, state_cycles_[1], state_cycles_[2], state_cycles_[3],
+                      state_cycles_[4], state_cycles_[5]);
+          issued_ = stalled_ = deep_route_ = deep_flip_ = 0;
+          for (int& x : state_cycles_) x = 0;
+        }
+        if (p.newest >= 1) {
+          run_model(cycle_ - 1);
+          check_period_flips(p.newest - 1);
+          shadow_check("period start");
+        }
+        last_period_checked = p.newest;
+        if (p.newest == 1 && gated_from == 0) gated_from = cycle_;
+      }
+    }
+    run_model(cycle_);
+
+    context_.timeInc(1);
+    dut_->clk = 1;
+    dut_->eval();
+    context_.timeInc(1);
+    ++cycle_;
+
+    // done once the last block has departed and its flags are out
+    bool all = stream_done_ && events_.empty();
+    for (auto& kv : blocks_)
+      if (kv.first >= 0 && kv.first <= last_block_ && kv.second.started && !kv.second.flags_seen &&
+          cycle_ <= kv.second.first_cycle + cfg_.latency + 8)
+        all = false;
+    if (all && cycle_ > 20) break;
+  }
+  // the last period's flips
+  if (result_.pass) {
+    run_model(cycle_ + 1000);
+    check_period_flips(-1);
+  }
+  for (auto& kv : blocks_)
+    if (result_.pass && kv.first >= 0 && kv.first <= last_block_ - 1 && kv.second.started && !kv.second.flags_seen)
+      fail("no flags for block " + std::to_string(kv.first));
+  result_.near_peak = core_near_peak(dut_->rootp);
+  result_.arriving_peak = core_arriving_peak(dut_->rootp);
+  dut_->final();
+  return result_;
+}
+
+// ---------------------------------------------------------------------------
+// Error patterns
+
+void bsc(BitMatrix& m, double ber, dsn::Xoshiro256& rng) {
+  for (int r = 0; r < kN; ++r)
+    for (int c = 0; c < kN; ++c)
+      if (rng.uniform() < ber) m.flip(r, c);
+}
+
+// A 5-error row pattern that the decoder miscorrects with flips in the column half only
+std::vector<int> miscorrecting_row(dsn::Xoshiro256& rng) {
+  const BchCodec& code = BchCodec::production();
+  for (int attempt = 0; attempt < 2000000; ++attempt) {
+    std::set<int> cols;
+    while (cols.size() < 5) cols.insert(static_cast<int>(rng.below(kN)));
+    uint32_t s = 0;
+    for (int c : cols) s ^= code.position_state(kN + c);
+    const dsn::BchResult r = code.decode(s);
+    if (r.status != dsn::DecStatus::kCorrected) continue;
+    bool column_only = true;
+    for (int i = 0; i < r.count; ++i) column_only &= r.position[i] < kN;
+    if (column_only) return std::vector<int>(cols.begin(), cols.end());
+  }
+  return {};
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<CaseConfig> cases;
+
+  {
+    // Set k-3 all zero, so the last group of set k (d = 0) is followed at once by set k-1
+    // (d = 1), whose first group must see the crossing update. B_3 row 5 is stuck until set 4
+    // clears its bit in column 500, and set 4 components 100, 200 and 300 stay stuck.
+    CaseConfig c;
+    c.name = "skipped d=3, last group of d=0 into an early group of d=1";
+    c.blocks = 10;
+    c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b == 3)
+        for (int col : {500, 100, 200, 300}) m.flip(5, col);
+      if (b == 4) {
+        int col = 40;
+        for (int row : {100, 200, 300})
+          for (int i = 0; i < 3; ++i) m.flip(row, col++);
+      }
+    };
+    cases.push_back(c);
+  }
+  {
+    CaseConfig c;
+    c.name = "BER 1e-4, only the newest set nonzero";
+    c.blocks = 24;
+    c.seed = 11;
+    c.report_gating = true;
+    c.min_gated = 0.90;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-4, rng); };
+    cases.push_back(c);
+  }
+  {
+    // 16 components of one group each flip three bits of one lane in block j-1
+    CaseConfig c;
+    c.name = "four updates a cycle into one lane";
+    c.blocks = 9;
+    c.ready_rate = 0.5;
+    c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b == 3) {
+        for (int p : {7, 23, 39})
+          for (int comp = 16 * 9; comp < 16 * 10; ++comp) m.flip(p, comp);
+      }
+    };
+    cases.push_back(c);
+  }
+  {
+    // A stall pattern keeps B_3 row 300 stuck, so its bit in column 77 is still wrong when B_3
+    // freezes (L = 1800 freezes it at the period of set 5). Set 5 then clears two bits of set 4
+    // component 77, which is left with one bit in frozen B_3 and one in B_4.
+    CaseConfig c;
+    c.name = "decode with flips in a frozen and a live block";
+    c.blocks = 10;
+    c.latency = 1800;
+    c.expect_veto_frozen = true;
+    c.expect_flags = true;
+    c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b == 3) {
+        for (int row : {300, 310, 320, 330})
+          for (int col : {150, 151, 152, 153}) m.flip(row, col);
+        m.flip(300, 77);
+      }
+      if (b == 4)
+        for (int col : {10, 200, 201}) m.flip(77, col);
+    };
+    cases.push_back(c);
+  }
+  {
+    CaseConfig c;
+    c.name = "stall pattern of 4 rows and 4 columns";
+    c.blocks = 10;
+    c.expect_flags = true;
+    c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b == 3)
+        for (int r : {20, 90, 250, 400})
+          for (int col : {33, 120, 310, 470}) m.flip(r, col);
+    };
+    cases.push_back(c);
+  }
+  {
+    CaseConfig c;
+    c.name = "miscorrection stopped by the crossing veto";
+    c.blocks = 9;
+    c.expect_veto_crossing = true;
+    dsn::Xoshiro256 search(dsn::named_seed("core miscorrection"));
+    const std::vector<int> cols = miscorrecting_row(search);
+    c.errors = [cols](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b == 4)
+        for (int col : cols) m.flip(260, col);
+    };
+    if (cols.empty()) {
+      std::printf("FAIL  %s: no miscorrecting pattern found\n", c.name.c_str());
+      c.errors = nullptr;
+      c.expect_veto_crossing = true;
+    }
+    cases.push_back(c);
+  }
+  {
+    CaseConfig c;
+    c.name = "BER 1e-3, gapped line, backpressure";
+    c.blocks = 14;
+    c.seed = 21;
+    c.valid_rate = 0.9;
+    c.latency = 2900;
+    c.ready_rate = 0.6;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    CaseConfig c;
+    c.name = "BER 4.5e-3";
+    c.blocks = 16;
+    c.seed = 45;
+    c.ready_rate = 0.9;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
+    cases.push_back(c);
+  }
+
+  {
+    CaseConfig c;
+    c.name = "BER 4.5e-3, second seed, long run";
+    c.blocks = 40;
+    c.seed = 4545;
+    c.ready_rate = 0.9;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
+    cases.push_back(c);
+  }
+
+  int passed = 0, failed = 0;
+  const char* only = std::getenv("CORE_CASE");
+  int index = 0;
+  for (const CaseConfig& c : cases) {
+    if (only && std::atoi(only) != index++) continue;
+    CoreBench bench(c);
+    CaseResult r = bench.run();
+    if (r.pass && c.expect_veto_frozen && r.totals.veto_frozen == 0) {
+      r.pass = false;
+      r.why = "the model saw no frozen-block veto";
+    }
+    if (r.pass && c.expect_veto_crossing && r.totals.veto_crossing == 0) {
+      r.pass = false;
+      r.why = "the model saw no crossing veto";
+    }
+    if (r.pass && c.expect_flags && r.flagged_rows == 0) {
+      r.pass = false;
+      r.why = "no row flagged";
+    }
+    const double gated = r.cycles ? 1.0 - static_cast<double>(r.dec_active) / r.cycles : 0.0;
+    if (r.pass && c.report_gating && gated < c.min_gated) {
+      r.pass = false;
+      r.why = "decoders gated for only " + std::to_string(gated);
+    }
+    std::printf("%s  %s: %llu cycles, %llu flips, %d rows flagged, vetoes frozen %d crossing %d status %d, "
+                "groups %d, gated %.1f%%, peak queues %d near %d arriving, latest issue s+%d\n",
+                r.pass ? "PASS" : "FAIL", c.name.c_str(), static_cast<unsigned long long>(r.cycles),
+                static_cast<unsigned long long>(r.flips), static_cast<int>(r.flagged_rows), r.totals.veto_frozen,
+                r.totals.veto_crossing, r.totals.veto_status, r.totals.groups_issued, 100.0 * gated, r.near_peak,
+                r.arriving_peak, r.latest_issue);
+    if (!r.pass) std::printf("      %s\n", r.why.c_str());
+    (r.pass ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,119 @@
+// Row flags of a frozen block: row r is flagged when component r of the block's own set is
+// nonzero. The flags are taken from the slot in the request cycle, then counted over two
+// stages, so the pulse leaves three cycles after the request.
+module dsn_sched_flags #(
+    parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
+    parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic request_i,
+    input dsn_sched_pkg::tag_t tag_i,
+    input dsn_sched_pkg::slot_t slot_i,
+    input logic mapped_i,
+    input logic protected_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
+    output blk_flags_t flags_o,
+    output logic [9:0] uncorr_rows_o
+);
+
+  import dsn_fec_pkg::*;
+  import dsn_sched_pkg::*;
+
+  localparam int unsigned CHUNKS = 16;
+  localparam int unsigned CHUNK_W = COMPS / CHUNKS;
+  localparam int unsigned PART_W = $clog2(CHUNK_W + 1);
+
+  if (CFG.block_size != BLOCK_SIZE) begin : g_size_check
+    $error("dsn_sched_flags is built for 510-bit blocks");
+  end
+
+  // Stage 1: take the flags
+  logic                  valid_q;
+  tag_t                  tag_q;
+  logic                  protected_q;
+  logic [BLOCK_SIZE-1:0] rows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= request_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_i) begin
+      tag_q       <= tag_i;
+      protected_q <= protected_i && mapped_i;
+      rows_q      <= (protected_i && mapped_i) ? comp_nonzero_i[slot_i][BLOCK_SIZE-1:0] : '0;
+    end
+  end
+
+  // Stage 2: partial counts
+  logic                              count_valid_q;
+  tag_t                              count_tag_q;
+  logic                              count_protected_q;
+  logic [BLOCK_SIZE-1:0]             count_rows_q;
+  logic [    CHUNKS-1:0][PART_W-1:0] part_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_q <= 1'b0;
+    end else begin
+      count_valid_q <= valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_tag_q       <= tag_q;
+    count_protected_q <= protected_q;
+    count_rows_q      <= rows_q;
+    for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
+      logic [PART_W-1:0] part;
+      part = '0;
+      for (int unsigned bit_index = 0; bit_index < CHUNK_W; bit_index++) begin
+        if (chunk * CHUNK_W + bit_index < BLOCK_SIZE) begin
+          part += PART_W'(rows_q[chunk*CHUNK_W+bit_index]);
+        end
+      end
+      part_q[chunk] <= part;
+    end
+  end
+
+  // Stage 3: the pulse
+  logic [9:0] total;
+
+  always_comb begin
+    total = '0;
+    for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
+      total += 10'(part_q[chunk]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_o       <= '0;
+      uncorr_rows_o <= '0;
+    end else begin
+      flags_o.valid           <= count_valid_q;
+      flags_o.block           <= count_tag_q;
+      flags_o.protected_block <= count_protected_q;
+      flags_o.bad_row         <= count_valid_q ? count_rows_q : '0;
+      uncorr_rows_o           <= count_valid_q ? total : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  count_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flags_o.valid |-> uncorr_rows_o == 10'(unsigned'($countones(
+      flags_o.bad_row
+  ))));
+
+  unprotected_clean_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flags_o.valid && !flags_o.protected_block |-> flags_o.bad_row == '0);
+`endif
+
+endmodule

@@ -1,0 +1,440 @@
+// Period and block tracking of the staircase window.
+// Block starts and completions are found from each word's MFAS and word index: frame f holds
+// block row (256 f) mod 510 at its first slot, so a block starts only in frame 0 and in odd
+// frames. Each block gets a record by its tag and a store slot, is frozen at period starts by
+// age or departure time, and has its row flags requested exactly once.
+module dsn_sched_period #(
+    parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
+    parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
+    parameter type col_load_t = dsn_fec_pkg::col_load_t,
+    parameter type blk_event_t = dsn_fec_pkg::blk_event_t
+) (
+    input logic clk,
+    input logic rst_n,
+    // Only the framing fields of the word and the tag of the column load are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input rx_word_t word_i,
+    input blk_event_t complete_i,
+    input col_load_t col_load_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [dsn_fec_pkg::LATENCY_W-1:0] latency_i,
+    output dsn_sched_pkg::cycle_t cycle_o,
+    // period start, after freezing
+    output logic period_start_o,
+    output dsn_sched_pkg::cycle_t period_cycle_o,
+    output dsn_sched_pkg::tag_t newest_tag_o,
+    output logic flush_o,
+    // block records by tag
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_valid_o,
+    output logic [dsn_sched_pkg::TAGS-1:0][6:0] rec_block_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_protected_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_sound_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_chain_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_frozen_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_complete_o,
+    output dsn_sched_pkg::cycle_t [dsn_sched_pkg::TAGS-1:0] rec_complete_cycle_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] rec_loaded_o,
+    output logic [dsn_sched_pkg::TAGS-1:0][dsn_fec_pkg::FRAME_INDEX_W-1:0] rec_frame_o,
+    output logic [dsn_sched_pkg::TAGS-1:0][7:0] rec_sigma_o,
+    // slots
+    output dsn_sched_pkg::slot_t [dsn_sched_pkg::TAGS-1:0] tag_slot_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] tag_mapped_o,
+    output dsn_sched_pkg::slot_t arriving_slot_o,
+    output logic clear_valid_o,
+    output dsn_sched_pkg::slot_t clear_slot_o,
+    output logic col_valid_o,
+    output dsn_sched_pkg::slot_t col_slot_o,
+    // frames
+    output logic [15:0][dsn_fec_pkg::WIN_ADDR_W-1:0] frame_base_o,
+    // row flags requests
+    output logic flag_valid_o,
+    output dsn_sched_pkg::tag_t flag_tag_o,
+    output dsn_sched_pkg::slot_t flag_slot_o,
+    output logic flag_mapped_o,
+    output logic flag_protected_o
+);
+
+  import dsn_fec_pkg::*;
+  import dsn_sched_pkg::*;
+
+  localparam int unsigned BLOCK_W = 7;
+  localparam int unsigned POS_W = WORD_INDEX_W + WORD_BIT_W;
+  localparam int unsigned LAST_FRAME = MF_FRAMES - 1;
+  localparam int unsigned LAST_ROW = BLOCK_SIZE - 1;
+
+  if (CFG.block_size != BLOCK_SIZE) begin : g_size_check
+    $error("dsn_sched_period is built for 510-bit blocks");
+  end
+
+  // Cycle counter
+  cycle_t cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + cycle_t'(32'd1);
+    end
+  end
+
+  assign cycle_o = cycle_q;
+
+  // Block start and completion words of this frame
+  logic [FRAME_INDEX_W-1:0] frame;
+  logic                     word_locked;
+  logic                     frame_has_start;
+  logic                     frame_has_complete;
+  logic [              7:0] start_sigma;
+  logic [              7:0] complete_sigma;
+  logic [      BLOCK_W-1:0] start_block;
+  logic [      BLOCK_W-1:0] complete_block;
+  // The bit inside the word does not matter, only the word index.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [        POS_W-1:0] start_position;
+  logic [        POS_W-1:0] complete_position;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     start_event;
+  logic                     complete_event;
+
+  assign frame       = word_i.frame_index;
+  assign word_locked = word_i.valid && word_i.mf_locked;
+
+  always_comb begin
+    frame_has_start = frame == '0 || frame[0];
+    frame_has_complete = frame[0] || frame == FRAME_INDEX_W'(LAST_FRAME);
+    start_sigma = (frame == '0) ? 8'd0 : 8'd255 - frame;
+    start_block = (frame == '0) ? '0 : BLOCK_W'((frame + FRAME_INDEX_W'(32'd1)) >> 1);
+    complete_sigma = (frame == FRAME_INDEX_W'(LAST_FRAME)) ? 8'd255 : 8'd254 - frame;
+    complete_block     = (frame == FRAME_INDEX_W'(LAST_FRAME)) ? BLOCK_W'(BLOCKS_PER_MF - 1)
+        : BLOCK_W'(frame >> 1);
+    start_position = slot_bit_position(start_sigma, 9'd0);
+    complete_position = slot_bit_position(complete_sigma, 9'(LAST_ROW));
+    start_event        = word_locked && frame_has_start
+        && word_i.word_index == start_position[POS_W-1:WORD_BIT_W];
+    complete_event     = word_locked && frame_has_complete
+        && word_i.word_index == complete_position[POS_W-1:WORD_BIT_W];
+  end
+
+  tag_t start_tag;
+  tag_t complete_tag;
+  assign start_tag    = tag_t'(start_block);
+  assign complete_tag = tag_t'(complete_block);
+
+  // Frame bases
+  logic [          15:0][WIN_ADDR_W-1:0] frame_base_q;
+  logic [WIN_ADDR_W-1:0]                 word_base;
+
+  always_comb begin
+    if (word_i.addr >= WIN_ADDR_W'(word_i.word_index)) begin
+      word_base = word_i.addr - WIN_ADDR_W'(word_i.word_index);
+    end else begin
+      word_base = word_i.addr + WIN_ADDR_W'(WIN_WORDS) - WIN_ADDR_W'(word_i.word_index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_locked) begin
+      frame_base_q[frame[3:0]] <= word_base;
+    end
+  end
+
+  assign frame_base_o = frame_base_q;
+
+  // Block records
+  logic      [TAGS-1:0]                    valid_q;
+  logic      [TAGS-1:0][      BLOCK_W-1:0] block_q;
+  logic      [TAGS-1:0]                    lock_ok_q;
+  logic      [TAGS-1:0]                    staircase_q;
+  logic      [TAGS-1:0]                    chain_q;
+  logic      [TAGS-1:0]                    complete_q;
+  logic      [TAGS-1:0]                    loaded_q;
+  logic      [TAGS-1:0]                    protected_q;
+  logic      [TAGS-1:0]                    frozen_q;
+  logic      [TAGS-1:0]                    departed_q;
+  logic      [TAGS-1:0]                    flags_done_q;
+  logic      [TAGS-1:0]                    flags_pending_q;
+  cycle_t    [TAGS-1:0]                    first_cycle_q;
+  cycle_t    [TAGS-1:0]                    complete_cycle_q;
+  cycle_t    [TAGS-1:0]                    depart_cycle_q;
+  logic      [TAGS-1:0][FRAME_INDEX_W-1:0] frame_q;
+  logic      [TAGS-1:0][              7:0] sigma_q;
+
+  // Mode of the previous locked word marks a chain start
+  fec_mode_e                               last_mode_q;
+  logic                                    last_locked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_mode_q   <= MODE_STAIRCASE;
+      last_locked_q <= 1'b0;
+    end else if (word_i.valid) begin
+      last_mode_q   <= word_i.mode;
+      last_locked_q <= word_i.mf_locked;
+    end
+  end
+
+  // Predecessor of the completing block
+  tag_t previous_tag;
+  logic previous_ok;
+  logic complete_protected;
+
+  assign previous_tag = complete_tag - tag_t'(32'd1);
+  assign previous_ok = valid_q[previous_tag] && block_q[previous_tag] == complete_block - BLOCK_W'(32'd1)
+      && complete_q[previous_tag] && lock_ok_q[previous_tag] && staircase_q[previous_tag];
+  assign complete_protected = valid_q[complete_tag] && block_q[complete_tag] == complete_block
+      && lock_ok_q[complete_tag] && staircase_q[complete_tag]
+      && (chain_q[complete_tag] || previous_ok);
+
+  // Freezing at the period start, one cycle after the start word
+  logic period_pending_q;
+  cycle_t period_cycle_q;
+  tag_t newest_tag_q;
+  logic [TAGS-1:0] freeze_now;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      logic [CYCLE_W-1:0] slack;
+      logic [BLOCK_W-1:0] age;
+      slack = first_cycle_q[tag] + cycle_t'(latency_i) - period_cycle_q - cycle_t'(T_SCHED);
+      age = block_q[newest_tag_q] - block_q[tag];
+      freeze_now[tag] = period_pending_q && valid_q[tag] && !frozen_q[tag]
+          && (departed_q[tag] || slack[CYCLE_W-1] || age >= BLOCK_W'(32'd5));
+    end
+  end
+
+  // Departures, FLAGS_LEAD cycles early so the flags are out in time
+  logic [TAGS-1:0] depart_now;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      depart_now[tag] = valid_q[tag] && !departed_q[tag] && cycle_q == depart_cycle_q[tag];
+    end
+  end
+
+  // Slots
+  slot_t [   TAGS-1:0]              tag_slot_q;
+  logic  [   TAGS-1:0]              tag_mapped_q;
+  logic  [   TAGS-1:0][BLOCK_W-1:0] mapped_block_q;
+  slot_t [  SLOTS-1:0]              slot_tag_q;
+  logic  [  SLOTS-1:0]              slot_used_q;
+  slot_t                            alloc_slot_q;
+  slot_t                            arriving_slot_q;
+
+  tag_t                             col_tag;
+  logic  [BLOCK_W-1:0]              col_block;
+  logic                             col_mapped;
+  logic                             alloc;
+  tag_t                             alloc_tag;
+  logic  [BLOCK_W-1:0]              alloc_block;
+  logic                             evict;
+  tag_t                             evict_tag;
+
+  assign col_tag    = col_load_i.block + tag_t'(32'd1);
+  assign col_block  = block_q[col_load_i.block] + BLOCK_W'(32'd1);
+  assign col_mapped = tag_mapped_q[col_tag] && mapped_block_q[col_tag] == col_block;
+
+  always_comb begin
+    alloc       = 1'b0;
+    alloc_tag   = start_tag;
+    alloc_block = start_block;
+    if (start_event) begin
+      alloc = !(tag_mapped_q[start_tag] && mapped_block_q[start_tag] == start_block);
+    end else if (col_load_i.valid && !col_mapped) begin
+      alloc       = 1'b1;
+      alloc_tag   = col_tag;
+      alloc_block = col_block;
+    end
+    evict     = alloc && slot_used_q[alloc_slot_q];
+    evict_tag = slot_tag_q[alloc_slot_q];
+  end
+
+  assign clear_valid_o = alloc;
+  assign clear_slot_o  = alloc_slot_q;
+  assign col_valid_o   = col_load_i.valid;
+  assign col_slot_o    = (alloc && alloc_tag == col_tag) ? alloc_slot_q : tag_slot_q[col_tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_mapped_q    <= '0;
+      slot_used_q     <= '0;
+      alloc_slot_q    <= '0;
+      arriving_slot_q <= '0;
+    end else begin
+      if (alloc) begin
+        if (evict) tag_mapped_q[evict_tag] <= 1'b0;
+        tag_mapped_q[alloc_tag]   <= 1'b1;
+        slot_used_q[alloc_slot_q] <= 1'b1;
+        alloc_slot_q              <= slot_next(alloc_slot_q);
+      end
+      if (start_event) begin
+        arriving_slot_q <= alloc ? alloc_slot_q : tag_slot_q[start_tag];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      tag_slot_q[alloc_tag]     <= alloc_slot_q;
+      mapped_block_q[alloc_tag] <= alloc_block;
+      slot_tag_q[alloc_slot_q]  <= alloc_tag;
+    end
+  end
+
+  assign tag_slot_o      = tag_slot_q;
+  assign tag_mapped_o    = tag_mapped_q;
+  assign arriving_slot_o = arriving_slot_q;
+
+  // Flag requests: an evicted block goes first, because its slot is cleared in this cycle
+  logic            flag_now;
+  tag_t            flag_tag;
+  logic [TAGS-1:0] pending_all;
+
+  assign pending_all = flags_pending_q | ((freeze_now | depart_now) & ~flags_done_q);
+
+  always_comb begin
+    flag_now = 1'b0;
+    flag_tag = '0;
+    if (evict && !flags_done_q[evict_tag] && valid_q[evict_tag]) begin
+      flag_now = 1'b1;
+      flag_tag = evict_tag;
+    end else if (!evict) begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (flags_pending_q[tag] && !flag_now) begin
+          flag_now = 1'b1;
+          flag_tag = tag_t'(tag);
+        end
+      end
+    end
+  end
+
+  assign flag_valid_o     = flag_now;
+  assign flag_tag_o       = flag_tag;
+  assign flag_slot_o      = tag_slot_q[flag_tag];
+  assign flag_mapped_o    = tag_mapped_q[flag_tag] && mapped_block_q[flag_tag] == block_q[flag_tag];
+  assign flag_protected_o = protected_q[flag_tag];
+
+  // Record updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q          <= '0;
+      lock_ok_q        <= '0;
+      complete_q       <= '0;
+      loaded_q         <= '0;
+      protected_q      <= '0;
+      frozen_q         <= '0;
+      departed_q       <= '0;
+      flags_done_q     <= '0;
+      flags_pending_q  <= '0;
+      period_pending_q <= 1'b0;
+      period_start_o   <= 1'b0;
+      flush_o          <= 1'b0;
+    end else begin
+      period_start_o <= period_pending_q;
+      period_pending_q <= start_event;
+      flush_o <= word_i.flush;
+
+      // freezing and departures
+      frozen_q <= frozen_q | freeze_now;
+      departed_q <= departed_q | depart_now;
+      flags_pending_q <= pending_all;
+      if (flag_now) begin
+        flags_done_q[flag_tag]    <= 1'b1;
+        flags_pending_q[flag_tag] <= 1'b0;
+      end
+
+      // lock lost while a block arrives
+      if (word_i.valid && !word_i.mf_locked) begin
+        lock_ok_q <= lock_ok_q & complete_q;
+      end
+
+      if (complete_i.valid) begin
+        loaded_q[complete_i.block] <= 1'b1;
+      end
+
+      if (complete_event && valid_q[complete_tag] && block_q[complete_tag] == complete_block) begin
+        complete_q[complete_tag]  <= 1'b1;
+        protected_q[complete_tag] <= complete_protected;
+      end
+
+      if (start_event) begin
+        valid_q[start_tag]         <= 1'b1;
+        lock_ok_q[start_tag]       <= 1'b1;
+        complete_q[start_tag]      <= 1'b0;
+        loaded_q[start_tag]        <= 1'b0;
+        protected_q[start_tag]     <= 1'b0;
+        frozen_q[start_tag]        <= 1'b0;
+        departed_q[start_tag]      <= 1'b0;
+        flags_done_q[start_tag]    <= 1'b0;
+        flags_pending_q[start_tag] <= 1'b0;
+      end
+
+      // a flush leaves no block protected
+      if (word_i.flush) begin
+        lock_ok_q   <= '0;
+        protected_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete_event && valid_q[complete_tag] && block_q[complete_tag] == complete_block) begin
+      complete_cycle_q[complete_tag] <= cycle_q;
+    end
+    if (start_event) begin
+      block_q[start_tag] <= start_block;
+      staircase_q[start_tag] <= word_i.mode == MODE_STAIRCASE;
+      chain_q[start_tag]        <= word_i.mode == MODE_STAIRCASE && last_locked_q
+          && last_mode_q == MODE_RS;
+      first_cycle_q[start_tag] <= cycle_q;
+      depart_cycle_q[start_tag] <= cycle_q + cycle_t'(latency_i) - cycle_t'(FLAGS_LEAD);
+      frame_q[start_tag] <= frame;
+      sigma_q[start_tag] <= start_sigma;
+      period_cycle_q <= cycle_q;
+      newest_tag_q <= start_tag;
+    end
+  end
+
+  assign period_cycle_o  = period_cycle_q;
+  assign newest_tag_o    = newest_tag_q;
+  assign rec_valid_o     = valid_q;
+  assign rec_block_o     = block_q;
+  assign rec_protected_o = protected_q;
+
+  // Protected so far, for a block still arriving
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      tag_t previous;
+      previous = tag_t'(tag) - tag_t'(32'd1);
+      rec_sound_o[tag] = valid_q[tag] && lock_ok_q[tag] && staircase_q[tag] && (chain_q[tag]
+          || (valid_q[previous] && block_q[previous] == block_q[tag] - BLOCK_W'(32'd1)
+          && complete_q[previous] && lock_ok_q[previous] && staircase_q[previous]));
+    end
+  end
+  assign rec_chain_o          = chain_q;
+  assign rec_frozen_o         = frozen_q;
+  assign rec_complete_o       = complete_q;
+  assign rec_complete_cycle_o = complete_cycle_q;
+  assign rec_loaded_o         = loaded_q;
+  assign rec_frame_o          = frame_q;
+  assign rec_sigma_o          = sigma_q;
+
+`ifndef SYNTHESIS
+  // A word that straddles two frame rows can hold the last parity of one block and the start
+  // of the next
+  start_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_event && complete_event |-> start_block == complete_block + BLOCK_W'(32'd1));
+
+  // A column load and a block start in one cycle are for the same set
+  one_allocation_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_event && col_load_i.valid && !col_mapped |-> col_tag == start_tag);
+
+  flags_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flag_now |-> !flags_done_q[flag_tag]);
+
+  period_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) period_start_o |=> !period_start_o);
+`endif
+
+endmodule

@@ -1,0 +1,352 @@
+// Window scheduler of the staircase decode core. It tracks periods and blocks, runs the decode
+// sequence of each period over the syndrome store and the 16 component decoders, applies the
+// vetoes to the results, routes crossing updates back into the store and data flips out to
+// the window memory, and raises the row flags of every block once its set is final.
+module dsn_window_scheduler #(
+    parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
+    parameter int unsigned OUTSTANDING = 8,
+    parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
+    parameter type col_load_t = dsn_fec_pkg::col_load_t,
+    parameter type blk_event_t = dsn_fec_pkg::blk_event_t,
+    parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t,
+    parameter type flip_t = dsn_fec_pkg::flip_t,
+    parameter type req_t = dsn_fec_pkg::bch_req_t,
+    parameter type resp_t = dsn_fec_pkg::bch_resp_t,
+    parameter type upd_t = dsn_sched_pkg::store_upd_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input rx_word_t word_i,
+    input blk_event_t complete_i,
+    input col_load_t col_load_i,
+    input logic [dsn_fec_pkg::LATENCY_W-1:0] latency_i,
+    input logic [3:0] passes_i,
+    input logic [3:0] veto_passes_i,
+    // store
+    output dsn_sched_pkg::slot_t [dsn_sched_pkg::TAGS-1:0] tag_slot_o,
+    output logic [dsn_sched_pkg::TAGS-1:0] tag_mapped_o,
+    output logic col_valid_o,
+    output dsn_sched_pkg::slot_t col_slot_o,
+    output logic clear_valid_o,
+    output dsn_sched_pkg::slot_t clear_slot_o,
+    output upd_t [dsn_sched_pkg::LANES-1:0] own_o,
+    output logic [dsn_sched_pkg::LANES-1:0] fail_o,
+    output upd_t [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
+    output dsn_sched_pkg::slot_t arriving_slot_o,
+    input logic [dsn_sched_pkg::LANES-1:0] lane_ready_i,
+    output dsn_sched_pkg::slot_t read_slot_o,
+    output logic [dsn_sched_pkg::GROUP_W-1:0] read_entry_o,
+    input logic [dsn_sched_pkg::LANES-1:0][dsn_fec_pkg::STATE_W-1:0] read_state_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_nonzero_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_active_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0] slot_busy_i,
+    input logic queues_empty_i,
+    // decoders
+    output req_t [dsn_sched_pkg::LANES-1:0] req_o,
+    input resp_t [dsn_sched_pkg::LANES-1:0] resp_i,
+    output logic dec_enable_o,
+    // window memory
+    output flip_t [dsn_fec_pkg::FLIP_GROUP-1:0] flip_o,
+    output logic flip_valid_o,
+    input logic flip_ready_i,
+    input logic flips_idle_i,
+    // flags and events
+    output blk_flags_t flags_o,
+    output logic [9:0] uncorr_rows_o,
+    output logic overrun_o
+);
+
+  import dsn_fec_pkg::*;
+  import dsn_sched_pkg::*;
+
+  // Periods and blocks
+  cycle_t                               cycle;
+  logic                                 period_start;
+  cycle_t                               period_cycle;
+  tag_t                                 newest_tag;
+  logic                                 flush;
+  logic   [TAGS-1:0]                    rec_valid;
+  logic   [TAGS-1:0][              6:0] rec_block;
+  logic   [TAGS-1:0]                    rec_protected;
+  logic   [TAGS-1:0]                    rec_sound;
+  logic   [TAGS-1:0]                    rec_chain;
+  logic   [TAGS-1:0]                    rec_frozen;
+  logic   [TAGS-1:0]                    rec_complete;
+  cycle_t [TAGS-1:0]                    rec_complete_cycle;
+  logic   [TAGS-1:0]                    rec_loaded;
+  logic   [TAGS-1:0][FRAME_INDEX_W-1:0] rec_frame;
+  logic   [TAGS-1:0][              7:0] rec_sigma;
+  logic   [    15:0][   WIN_ADDR_W-1:0] frame_base;
+  logic                                 flag_valid;
+  tag_t                                 flag_tag;
+  slot_t                                flag_slot;
+  logic                                 flag_mapped;
+  logic                                 flag_protected;
+
+  dsn_sched_period #(
+      .CFG(CFG),
+      .rx_word_t(rx_word_t),
+      .col_load_t(col_load_t),
+      .blk_event_t(blk_event_t)
+  ) u_period (
+      .clk(clk),
+      .rst_n(rst_n),
+      .word_i(word_i),
+      .complete_i(complete_i),
+      .col_load_i(col_load_i),
+      .latency_i(latency_i),
+      .cycle_o(cycle),
+      .period_start_o(period_start),
+      .period_cycle_o(period_cycle),
+      .newest_tag_o(newest_tag),
+      .flush_o(flush),
+      .rec_valid_o(rec_valid),
+      .rec_block_o(rec_block),
+      .rec_protected_o(rec_protected),
+      .rec_sound_o(rec_sound),
+      .rec_chain_o(rec_chain),
+      .rec_frozen_o(rec_frozen),
+      .rec_complete_o(rec_complete),
+      .rec_complete_cycle_o(rec_complete_cycle),
+      .rec_loaded_o(rec_loaded),
+      .rec_frame_o(rec_frame),
+      .rec_sigma_o(rec_sigma),
+      .tag_slot_o(tag_slot_o),
+      .tag_mapped_o(tag_mapped_o),
+      .arriving_slot_o(arriving_slot_o),
+      .clear_valid_o(clear_valid_o),
+      .clear_slot_o(clear_slot_o),
+      .col_valid_o(col_valid_o),
+      .col_slot_o(col_slot_o),
+      .frame_base_o(frame_base),
+      .flag_valid_o(flag_valid),
+      .flag_tag_o(flag_tag),
+      .flag_slot_o(flag_slot),
+      .flag_mapped_o(flag_mapped),
+      .flag_protected_o(flag_protected)
+  );
+
+  // Sequencer
+  issue_ctx_t issue;
+  logic       capture;
+  logic       own_done;
+  slot_t      own_slot;
+  logic       route_done;
+  slot_t      route_prev;
+  slot_t      route_next;
+  logic       route_has_prev;
+  logic       route_has_next;
+  logic       flip_done;
+  logic       seq_active;
+  logic       seq_idle;
+
+  dsn_sched_issue #(
+      .CFG(CFG),
+      .OUTSTANDING(OUTSTANDING),
+      .ctx_t(issue_ctx_t)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle_i(cycle),
+      .period_start_i(period_start),
+      .period_cycle_i(period_cycle),
+      .newest_tag_i(newest_tag),
+      .flush_i(flush),
+      .passes_i(passes_i),
+      .veto_passes_i(veto_passes_i),
+      .rec_valid_i(rec_valid),
+      .rec_block_i(rec_block),
+      .rec_protected_i(rec_protected),
+      .rec_sound_i(rec_sound),
+      .rec_chain_i(rec_chain),
+      .rec_frozen_i(rec_frozen),
+      .rec_complete_i(rec_complete),
+      .rec_complete_cycle_i(rec_complete_cycle),
+      .rec_loaded_i(rec_loaded),
+      .tag_slot_i(tag_slot_o),
+      .tag_mapped_i(tag_mapped_o),
+      .group_nonzero_i(group_nonzero_i),
+      .group_active_i(group_active_i),
+      .slot_busy_i(slot_busy_i),
+      .own_done_i(own_done),
+      .own_slot_i(own_slot),
+      .route_done_i(route_done),
+      .route_prev_i(route_prev),
+      .route_next_i(route_next),
+      .route_has_prev_i(route_has_prev),
+      .route_has_next_i(route_has_next),
+      .flip_done_i(flip_done),
+      .issue_o(issue),
+      .capture_o(capture),
+      .overrun_o(overrun_o),
+      .active_o(seq_active),
+      .idle_o(seq_idle)
+  );
+
+  assign read_slot_o  = issue.slot;
+  assign read_entry_o = issue.group;
+
+  // Requests in the issue cycle, the decoders capture the store read
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      req_o[lane]          = '0;
+      req_o[lane].valid    = issue.valid;
+      req_o[lane].tag      = issue.dec_tag | DEC_TAG_W'(lane);
+      req_o[lane].syndrome = read_state_i[lane][BCH_SYN_W-1:0];
+      req_o[lane].parity   = read_state_i[lane][STATE_W-1:BCH_SYN_W];
+    end
+  end
+
+  // Context beside the decoders
+  issue_ctx_t [BCH_LATENCY-1:0]                         ctx_pipe_q;
+  logic       [BCH_LATENCY-1:0][LANES-1:0][STATE_W-1:0] state_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_pipe_q <= '0;
+    end else begin
+      ctx_pipe_q[0] <= issue;
+      for (int unsigned stage = 1; stage < BCH_LATENCY; stage++) begin
+        ctx_pipe_q[stage] <= ctx_pipe_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_pipe_q[0] <= read_state_i;
+    for (int unsigned stage = 1; stage < BCH_LATENCY; stage++) begin
+      state_pipe_q[stage] <= state_pipe_q[stage-1];
+    end
+  end
+
+  // Decoder clocks run from a request until its response has left the last stage
+  logic [BCH_LATENCY-1:0] enable_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_history_q <= '0;
+    end else begin
+      enable_history_q <= {enable_history_q[BCH_LATENCY-2:0], issue.valid};
+    end
+  end
+
+  assign dec_enable_o = issue.valid || (enable_history_q != '0);
+
+  // Vetoes and own clears
+  group_result_t result;
+
+  dsn_sched_veto #(
+      .CFG(CFG),
+      .resp_t(resp_t),
+      .ctx_t(issue_ctx_t),
+      .upd_t(upd_t),
+      .result_t(group_result_t)
+  ) u_veto (
+      .clk(clk),
+      .rst_n(rst_n),
+      .resp_i(resp_i),
+      .ctx_i(ctx_pipe_q[BCH_LATENCY-1]),
+      .state_i(state_pipe_q[BCH_LATENCY-1]),
+      .capture_i(capture),
+      .comp_nonzero_i(comp_nonzero_i),
+      .own_o(own_o),
+      .fail_o(fail_o),
+      .own_done_o(own_done),
+      .own_slot_o(own_slot),
+      .result_o(result)
+  );
+
+  // Crossing updates
+  logic route_empty;
+
+  dsn_sched_route #(
+      .CFG(CFG),
+      .DEPTH(OUTSTANDING),
+      .upd_t(upd_t),
+      .result_t(group_result_t)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .result_i(result),
+      .upd_o(upd_o),
+      .lane_ready_i(lane_ready_i),
+      .done_o(route_done),
+      .done_prev_o(route_prev),
+      .done_next_o(route_next),
+      .done_has_prev_o(route_has_prev),
+      .done_has_next_o(route_has_next),
+      .empty_o(route_empty)
+  );
+
+  // Data flips
+  logic addr_empty;
+
+  dsn_sched_addr #(
+      .CFG(CFG),
+      .DEPTH(OUTSTANDING),
+      .flip_t(flip_t),
+      .result_t(group_result_t)
+  ) u_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .result_i(result),
+      .rec_frame_i(rec_frame),
+      .rec_sigma_i(rec_sigma),
+      .frame_base_i(frame_base),
+      .flip_o(flip_o),
+      .flip_valid_o(flip_valid_o),
+      .flip_ready_i(flip_ready_i),
+      .done_o(flip_done),
+      .empty_o(addr_empty)
+  );
+
+  // Row flags
+  dsn_sched_flags #(
+      .CFG(CFG),
+      .blk_flags_t(blk_flags_t)
+  ) u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request_i(flag_valid),
+      .tag_i(flag_tag),
+      .slot_i(flag_slot),
+      .mapped_i(flag_mapped),
+      .protected_i(flag_protected),
+      .comp_nonzero_i(comp_nonzero_i),
+      .flags_o(flags_o),
+      .uncorr_rows_o(uncorr_rows_o)
+  );
+
+`ifndef SYNTHESIS
+  cycle_t assert_since_start;
+  logic   assert_started_q;
+
+  assign assert_since_start = cycle - period_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_started_q <= 1'b0;
+    end else if (period_start) begin
+      assert_started_q <= 1'b1;
+    end
+  end
+
+  // Every flip of a period has landed by s + T_SCHED
+  flips_landed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED)
+      |-> flips_idle_i && addr_empty && route_empty && queues_empty_i);
+
+  no_flip_late_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      assert_started_q && flip_valid_o |-> assert_since_start < cycle_t'(T_SCHED) || !seq_idle);
+
+  decoders_clocked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|resp_i[0].valid) |-> dec_enable_o);
+
+  seq_activity_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> seq_active);
+`endif
+
+endmodule
