@@ -307,6 +307,9 @@ struct WindowConfig {
   int g_max = 384;        // counted groups a period
   int lanes = kLanes;     // components a group
   bool newest_veto_from_second_pass = true;
+  // Skips a counted group whose nonzero components all failed to decode at
+  // their present state, as a design may; the result must not change
+  bool skip_failed_groups = false;
   // Offsets d in the order a pass decodes them; other orders are for study
   int order[4] = {2, 0, 3, 1};
 };
@@ -322,6 +325,7 @@ struct FlipRecord {
 struct PeriodStats {
   int passes_run = 0;
   int groups_issued = 0;      // nonzero groups
+  int groups_skipped = 0;     // counted but not decoded (skip_failed_groups)
   int decodes = 0;            // components issued, zero ones included
   int corrected = 0;          // accepted decodes with flips
   int flips = 0;
@@ -381,6 +385,7 @@ class StaircaseWindow {
   struct Slot {
     BitMatrix bits;
     std::vector<uint32_t> row_state;  // set `index`: the 2N-bit components
+    std::vector<uint32_t> failed_state;  // state of the last failed decode, 0 if none
     bool chain_start = false;
     bool set_valid = true;
     bool flips_allowed = true;
@@ -490,8 +495,9 @@ struct RxConfig {
   int sd_frames = 8;
   uint64_t d_rx = 0;          // BUILD.D_RX, added to every client cycle
   int window_words = 2560;
-  // Lets the first block after a flush take flips from the set that pairs
-  // it with the next block (see the report on the protected-block rule)
+  // Lets the first whole block after a flush take flips from the set that
+  // pairs it with the next block. The specification vetoes them, so this is
+  // for study only and stays false in every check.
   bool first_block_column_flips = false;
   // Pass order by offset d; the specification's is 2, 0, 3, 1
   int pass_order[4] = {2, 0, 3, 1};

@@ -522,11 +522,7 @@ struct RxModel::Impl {
     }
   }
 
-  // Taken literally, "protected" needs a protected block before it and so
-  // never holds again after a flush. We read it as: this block and the one
-  // before it arrived whole in lock, in staircase mode, since the last flush
-  // (or the one before is the known-zero block of a chain start). A set is
-  // live when its newer block is protected in that sense.
+  // Whole and protected blocks
   bool received(int64_t g) const {
     auto it = blocks.find(g);
     return it != blocks.end() && it->second.complete && it->second.filled == kBlockBits;
@@ -545,7 +541,7 @@ struct RxModel::Impl {
     window.add_block(g, b.bits, chain, b.is_protected);
     bool flips = b.is_protected;
     window.set_flips_allowed(g, flips);
-    // The first block after a flush: see RxConfig::first_block_column_flips
+    // Study option only: the first whole block after a flush takes flips
     if (staircase && received(g) && !previous_ok && cfg.first_block_column_flips) window.set_flips_allowed(g, true);
     b.in_window = true;
     newest_added = g;

@@ -98,6 +98,7 @@ void StaircaseWindow::add_block(int64_t index, const BitMatrix& bits, bool chain
   else
     slot.row_state = column_acc_;
   for (int c = 0; c < n; ++c) slot.row_state[c] ^= row_state(code_, bits, c);
+  slot.failed_state.assign(n, 0);
   column_states(code_, bits, column_acc_);
   slots_[index] = std::move(slot);
   newest_ = index;
@@ -218,12 +219,25 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
     --groups_left_;
     ++stats.groups_issued;
 
+    // Decoding depends on the state alone, so a group that only holds states
+    // which already failed changes nothing. It still counts toward G_MAX.
+    if (config_.skip_failed_groups) {
+      bool stale = true;
+      for (int c = first; c < last; ++c)
+        stale &= cur->row_state[c] == 0 || cur->row_state[c] == cur->failed_state[c];
+      if (stale) {
+        ++stats.groups_skipped;
+        continue;
+      }
+    }
+
     for (int c = first; c < last; ++c) {
       ++stats.decodes;
       const uint32_t st = cur->row_state[c];
       if (st == 0) continue;
       const BchResult res = code_.decode(st);
       if (res.status != DecStatus::kCorrected) {
+        cur->failed_state[c] = st;
         ++stats.veto_status;
         continue;
       }

@@ -590,7 +590,10 @@ void test_window_vetoes() {
           "flip into a frozen block vetoed (" + std::to_string(st.veto_frozen) + ")");
   }
 
-  // A decode at a chain start that points into the known-zero block is vetoed
+  // A decode at a chain start that points into the known-zero block is vetoed.
+  // The chain start B_0 sits at d = 2 of period k = 2, so its set runs first
+  // in the pass. Its column set (d = 1) runs last and would otherwise clear
+  // the row errors before the set is reached.
   {
     // row-half pattern whose syndrome is that of column position 3
     std::vector<int> row_bits;
@@ -605,36 +608,120 @@ void test_window_vetoes() {
     WindowConfig wc;
     wc.lanes = 4;
     StaircaseWindow win(code, wc);
-    for (int k = 0; k < 2; ++k) {
+    for (int k = 0; k < 3; ++k) {
       BitMatrix b = clean[k];
       if (k == 0)
         for (int col : row_bits) b.flip(2, col);
       win.add_block(k, b, k == 0);
     }
-    const PeriodStats st = win.run_period(1);
+    const bool reached = code.decode(win.state(0, 2)).status == DecStatus::kCorrected;
+    const PeriodStats st = win.run_period(2);
     // the column set then removes the errors through single-error decodes
-    check(!row_bits.empty() && st.veto_chain >= 1 && win.bits(0) == clean[0] && win.check_invariant(),
+    check(!row_bits.empty() && reached && st.veto_chain == 1 && win.bits(0) == clean[0] && win.check_invariant(),
           "chain start: a flip into the known-zero block is vetoed (" + std::to_string(row_bits.size()) + " errors, " +
               std::to_string(st.veto_chain) + " vetoes)");
+
+    // The same errors on the receiver's own sequence: B_0 alone in its first
+    // period, where the veto must hold, then its column set in the next
+    StaircaseWindow seq(code, wc);
+    BitMatrix first = clean[0];
+    for (int col : row_bits) first.flip(2, col);
+    seq.add_block(0, first, true);
+    const PeriodStats alone = seq.run_period(0);
+    const bool held = seq.bits(0) == first && seq.state(0, 2) == want;
+    seq.add_block(1, clean[1], false);
+    seq.run_period(1);
+    check(alone.veto_chain >= 1 && alone.corrected == 0 && held && seq.bits(0) == clean[0] && seq.check_invariant(),
+          "chain start: first period vetoes, next period's column set corrects (" + std::to_string(alone.veto_chain) +
+              " vetoes)");
   }
 
-  // G_MAX = 0 decodes nothing; a budget of one group decodes one group
+  // Budget. The two errors sit in B_1, so set 1 (d = 2, the first set of a
+  // pass) has two nonzero groups and set 2 one component with both. A budget
+  // of one group decodes the first group of set 1 and nothing after it.
   {
-    WindowConfig wc;
-    wc.lanes = 4;
-    wc.g_max = 1;
-    StaircaseWindow win(code, wc);
-    for (int k = 0; k < 4; ++k) {
-      BitMatrix b = clean[k];
-      if (k == 2) {
-        b.flip(0, 3);
-        b.flip(9, 3);
+    auto two_errors = [&](int g_max, PeriodStats& st) {
+      WindowConfig wc;
+      wc.lanes = 4;
+      wc.g_max = g_max;
+      StaircaseWindow win(code, wc);
+      for (int k = 0; k < 4; ++k) {
+        BitMatrix b = clean[k];
+        if (k == 1) {
+          b.flip(0, 3);
+          b.flip(9, 3);
+        }
+        win.add_block(k, b, k == 0);
       }
-      win.add_block(k, b, k == 0);
-    }
-    const PeriodStats st = win.run_period(3);
-    check(st.budget_hit && st.groups_issued == 1 && st.corrected == 1, "group budget binds after one group");
+      st = win.run_period(3);
+      std::vector<bool> fixed = {win.bits(1).get(0, 3) == clean[1].get(0, 3), win.bits(1).get(9, 3) == clean[1].get(9, 3)};
+      fixed.push_back(win.check_invariant());
+      return fixed;
+    };
+    PeriodStats st;
+    std::vector<bool> fixed = two_errors(1, st);
+    check(st.budget_hit && st.groups_issued == 1 && st.corrected == 1 && fixed[0] && !fixed[1] && fixed[2],
+          "group budget binds after one group");
+
+    fixed = two_errors(0, st);
+    check(st.budget_hit && st.groups_issued == 0 && st.decodes == 0 && !fixed[0] && !fixed[1] && fixed[2],
+          "G_MAX = 0 decodes nothing");
+
+    fixed = two_errors(384, st);
+    check(!st.budget_hit && st.corrected >= 1 && fixed[0] && fixed[1] && fixed[2],
+          "the same errors are corrected when the budget does not bind");
   }
+}
+
+// Skipping groups that only hold failed states must leave every period's
+// result as it was. Two pipelines run the same received blocks, one with the
+// skip, and are compared after every period.
+void test_group_skip(const BchCodec& code, const char* name, int blocks, double ber, int g_max) {
+  WindowConfig plain;
+  plain.g_max = g_max;
+  plain.lanes = std::min(kLanes, code.half() / 4);
+  WindowConfig skip = plain;
+  skip.skip_failed_groups = true;
+  BlockPipeline a(code, plain), b(code, skip);
+  BlockEncoder enc(code);
+  Xoshiro256 rng(named_seed(std::string("group skip ") + name));
+  const int n = code.half();
+  BitMatrix prev(n);
+  bool same_result = true;
+  int skipped = 0, budget_hits = 0;
+  auto same_departures = [&](const std::vector<DepartedBlock>& x, const std::vector<DepartedBlock>& y) {
+    if (x.size() != y.size()) return false;
+    for (size_t i = 0; i < x.size(); ++i)
+      if (x[i].index != y[i].index || !(x[i].bits == y[i].bits) || x[i].flags != y[i].flags) return false;
+    return true;
+  };
+  for (int64_t k = 0; k < blocks; ++k) {
+    BitMatrix block(n);
+    for (int r = 0; r < n; ++r)
+      for (int c = 0; c < code.row_info_bits(); ++c) block.set(r, c, rng.next() & 1);
+    enc.encode(k == 0 ? nullptr : &prev, block);
+    prev = block;
+    for (int r = 0; r < n; ++r)
+      for (int c = 0; c < n; ++c)
+        if (rng.uniform() < ber) block.flip(r, c);
+    same_result &= same_departures(a.push(block), b.push(block));
+
+    const PeriodStats& x = a.last_period();
+    const PeriodStats& y = b.last_period();
+    same_result &= x.passes_run == y.passes_run && x.groups_issued == y.groups_issued && x.corrected == y.corrected &&
+                   x.flips == y.flips && x.veto_frozen == y.veto_frozen && x.veto_chain == y.veto_chain &&
+                   x.veto_crossing == y.veto_crossing && x.budget_hit == y.budget_hit && x.early_stop == y.early_stop;
+    skipped += y.groups_skipped;
+    budget_hits += y.budget_hit;
+    for (int64_t set = std::max<int64_t>(0, k - 4); set <= k + 1; ++set) {
+      if (set <= k && !a.window().has(set)) continue;
+      for (int c = 0; c < n; ++c) same_result &= a.window().state(set, c) == b.window().state(set, c);
+    }
+  }
+  same_result &= same_departures(a.drain(), b.drain());
+  check(same_result && skipped > 0 && (g_max >= 384 || budget_hits > 0),
+        std::string("group skip, ") + name + ": same blocks, states and counts (" + std::to_string(skipped) +
+            " groups skipped, budget bound in " + std::to_string(budget_hits) + " periods)");
 }
 
 void test_scrambler_and_overhead() {
@@ -894,6 +981,53 @@ void test_link_realign() {
 }
 
 
+// After lock the first whole block is not protected: no flip lands in it and
+// its words are flagged. The block after it is protected.
+void test_link_first_block() {
+  RxConfig rc;
+  Link link(rc, "first block");
+  link.ber = 1e-3;
+  const int frames = 24;
+  for (int f = 0; f < frames; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Delivery d = compare(link);
+
+  // Blocks of the first and last byte of a payload word, by the frame's MFAS
+  auto block_of = [](int frame, int byte) {
+    const int row = byte / (kInfoBytes - kOhBytes);
+    const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
+    return (kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize;
+  };
+  const int first_whole = d.first_frame < 0 ? -1 : (kSlotsPerFrame * d.first_frame + kBlockSize - 1) / kBlockSize;
+
+  bool flags_ok = d.first_frame >= 0 && d.order_ok;
+  uint64_t first_errors = 0, later_errors = 0, later_words = 0;
+  int frame = d.first_frame - 1, word = 0;
+  for (const ClientOut& g : link.got) {
+    if (g.user & kUserFrameStart) {
+      ++frame;
+      word = 0;
+    }
+    if (frame < 0 || frame >= frames - 3) break;
+    const int low = block_of(frame, kWordBytes * word);
+    const int high = block_of(frame, kWordBytes * word + kWordBytes - 1);
+    Word diff = link.sent[frame][word];
+    diff ^= g.data;
+    flags_ok &= ((g.user & kUserUnprotected) != 0) == (low <= first_whole);
+    if (low == first_whole && high == first_whole) first_errors += diff.popcount();
+    if (low >= first_whole + 2) {
+      later_errors += diff.popcount();
+      ++later_words;
+    }
+    ++word;
+  }
+  const Counters k = link.rx.counters();
+  check(flags_ok && first_errors > 0 && later_errors == 0 && later_words > 2000 && k.vetoes_frozen > 0,
+        "first whole block after lock: unprotected, flips into it vetoed (block " + std::to_string(first_whole) +
+            ", errors left in it " + std::to_string(first_errors) + ", errors after it " +
+            std::to_string(later_errors) + ", vetoes " + std::to_string(k.vetoes_frozen) + ")");
+}
+
 void test_link_stop_and_overflow() {
   // The line stops for 20,000 cycles in the middle of frame 12
   RxConfig rc;
@@ -1023,12 +1157,16 @@ int main() {
   test_rs();
   test_window();
   test_window_vetoes();
+  test_group_skip(BchCodec::production(), "t=3 at 4.5e-3", 12, 4.5e-3, 384);
+  test_group_skip(BchCodec::production(), "t=3 at 4.5e-3, G_MAX 60", 12, 4.5e-3, 60);
+  test_group_skip(BchCodec::formal(), "t=2 at 2e-2", 60, 2e-2, 384);
   test_scrambler_and_overhead();
   test_tx_mode_shadow();
   test_link_clean();
   test_link_gapped();
   test_link_errors();
   test_link_realign();
+  test_link_first_block();
   test_link_fas_loss();
   test_link_stop_and_overflow();
   test_link_modes();
