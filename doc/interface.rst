@@ -705,7 +705,7 @@ nothing.
    * - 0x030
      - STATUS
      - RO
-     - 0
+     - 0x2
      - [0] in frame, [1] LOF, [2] multiframe locked, [3] signal degrade,
        [4] receive mode RS, [5] transmit applied mode RS
    * - 0x040
@@ -764,6 +764,11 @@ nothing.
      - RC
      - 0
      - Cycles since the last clear, to scale DEC_ACTIVE
+
+The transmitter starts sending frames as soon as it leaves reset, so
+``TX_FILL`` and ``IRQ_STATUS`` bit 7 start counting fill words in the first
+frame unless the client has supplied data. The receiver leaves reset out of
+frame with LOF set.
 
 Counters (RC) are 32 bits and saturate. A write of any value to a counter
 clears it. A frame time is the interval between the arrivals of two
