@@ -748,7 +748,7 @@ nothing.
      - TX_FILL
      - RC
      - 0
-     - Fill words sent
+     - Fill words placed in frames
    * - 0x060
      - OOF_EVENTS
      - RC
@@ -765,9 +765,11 @@ nothing.
      - 0
      - Cycles since the last clear, to scale DEC_ACTIVE
 
-The transmitter starts sending frames as soon as it leaves reset, so
+The transmitter starts building frames as soon as it leaves reset, so
 ``TX_FILL`` and ``IRQ_STATUS`` bit 7 start counting fill words in the first
-frame unless the client has supplied data. The receiver leaves reset out of
+frame unless the client has supplied data. Fill words are counted when the
+framer places them, which is up to 32 words ahead of the words that the DSP
+has taken, also while ``tx_line_ready_i`` is low. The receiver leaves reset out of
 frame with LOF set.
 
 Counters (RC) are 32 bits and saturate. A write of any value to a counter
@@ -796,7 +798,7 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
    * - 6
      - Early departure
    * - 7
-     - Transmit fill word sent
+     - Transmit fill word placed
    * - 8
      - Receive mode changed
 
