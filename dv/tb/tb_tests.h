@@ -1,0 +1,26 @@
+// Top-level test cases
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "tb_bench.h"
+
+namespace tb {
+
+// Thrown by a test that cannot run on this build
+struct Skip {
+  std::string why;
+};
+
+enum class Set { kCi, kLong, kExtra };
+
+struct TestCase {
+  const char* name;
+  void (*run)(Result&, const RunOptions&);
+  Set set;
+};
+
+const std::vector<TestCase>& test_cases();
+
+}  // namespace tb
