@@ -49,7 +49,7 @@ SYN_SPACE := $(subst ,, )
 
 SYN_RUN = SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) tools/synth.tcl
 
-.PHONY: synth synth-units synth-summary
+.PHONY: synth synth-units
 
 # The whole top, with the unit borders kept so that the report counts cells per unit
 synth:
@@ -85,7 +85,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
            OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-only
+.PHONY: pnr pnr-only pnr-checks
 
 pnr: synth-unit-$(PNR_UNIT)
 	$(MAKE) --no-print-directory pnr-only
@@ -96,6 +96,21 @@ pnr-only:
 	  $(PNR_WORK)/reports/asap7/$(PNR_UNIT) $(PNR_WORK)/objects/asap7/$(PNR_UNIT)
 	$(PNR_FLOW) synth
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_STAGE)
+	@if [ "$(PNR_STAGE)" = finish ]; then $(MAKE) --no-print-directory pnr-checks; fi
+
+# Fails on a missing figure, an unrouted net, a router DRC violation or a
+# negative slack at either corner
+pnr-checks:
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc run \
+	  RUN_SCRIPT=$(abspath syn/layout_checks.tcl) RUN_LOG_NAME_STEM=layout_checks > /dev/null
+	@grep '^layout_checks' $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/layout_checks.log
+	@grep -h 'Number of violations' $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
+	@awk '/^layout_checks unrouted_nets/ { found++; if ($$3 != 0) bad = 1 } \
+	      /^layout_checks corner/ { found++; if ($$5 < 0 || $$9 < 0) bad = 1 } \
+	      END { exit (found == 3 && !bad) ? 0 : 1 }' \
+	  $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/layout_checks.log
+	@grep -h 'Number of violations' $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log \
+	  | tail -1 | grep -q 'violations = 0\.$$'
 
 # Equivalence of the routed netlist of PNR_UNIT with its RTL. The checker
 # refuses inputs in its own folder, so they go one folder below it.
@@ -133,3 +148,6 @@ eqcheck:
 	} > $(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
 	  status=$$?; tail -5 eqcheck.log; echo "eqcheck exit $$status"; exit $$status
+
+# Simulator command for the formal wrappers' concurrent assertions: file list, top, seed
+sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
