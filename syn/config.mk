@@ -1,0 +1,32 @@
+# Layout of one unit of dsn_fec on ASAP7, from a gate netlist given as SYNTH_NETLIST_FILES
+
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= dsn_bch_decoder
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
+
+# Window memory and client FIFO macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, both timed and repaired. CORNER picks the libraries of
+# the steps that take one corner. The macros have one Liberty view, which both
+# corners share.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# Hold repair past the buffer limit of the flow's own repair
+export POST_CTS_TCL = $(DESIGN_DIR)/post_cts.tcl
