@@ -34,6 +34,7 @@ include dv/unit/bch/unit.mk
 include dv/unit/rs/unit.mk
 include dv/unit/core/unit.mk
 include dv/tb/tb.mk
+include dv/formal/formal.mk
 
 TEST_TARGETS := test-model test-bch test-rs test-core test-top
 
