@@ -235,7 +235,7 @@ def scan(path):
     proc_depth = []          # begin depths of open procedural blocks
     in_function = False
     case_depth = 0
-    excluded = []            # preprocessor stack, True where the branch is assertion code
+    excluded = []            # preprocessor stack, (on SYNTHESIS, simulation-only branch)
     statement = None         # statement still open at the end of the line before
 
     for index, raw in enumerate(code):
@@ -247,13 +247,14 @@ def scan(path):
         if directive:
             kind, name = directive.groups()
             if kind in ("ifndef", "ifdef"):
-                excluded.append(kind == "ifndef" and name == "SYNTHESIS")
+                excluded.append((name == "SYNTHESIS", kind == "ifndef" and name == "SYNTHESIS"))
             elif kind in ("else", "elsif") and excluded:
-                excluded[-1] = False if excluded[-1] else (excluded[-1] or False)
+                synthesis, state = excluded[-1]
+                excluded[-1] = (synthesis, synthesis and not state)
             elif kind == "endif" and excluded:
                 excluded.pop()
             continue
-        skip = any(excluded)
+        skip = any(state for _, state in excluded)
 
         line = Line(number, text[index], raw)
         starts_proc = re.search(r"\b(always_ff|always_comb|always_latch|always|initial|final)\b",
@@ -648,8 +649,9 @@ def fault_sites(line):
                 put("const-inc", i, end, new)
             i = end
             continue
-        if re.match(IDENT, code[i:]) and (i == 0 or not (code[i - 1].isalnum() or code[i - 1] in "_$")):
-            i += re.match(IDENT, code[i:]).end()
+        name = re.match(IDENT, code[i:])
+        if name and (i == 0 or not (code[i - 1].isalnum() or code[i - 1] in "_$")):
+            i += name.end()
             continue
         i += 1
 
@@ -750,14 +752,17 @@ def write_table(path, rows):
     path.write_text("\n".join(out) + "\n")
 
 
-def draw(pool, count, seed_text, taken):
+def draw(pool, count, seed_text, taken, kind_only=None):
     """Half control and half datapath lines, each half shuffled across every unit."""
     write_random_source(RANDOM_SOURCE, seed_text)
     chosen = []
     halves = {"control": count // 2, "datapath": count - count // 2}
+    if kind_only:
+        halves = {kind_only: count}
     for kind, wanted in halves.items():
         keys = [f"{row['file']}:{row['line']}" for row in pool
-                if row["class"] == kind and (row["file"], str(row["line"])) not in taken]
+                if row["class"] == kind and (row["file"], str(row["line"])) not in taken
+                and (row["file"], row["old"]) not in taken]
         order = shuf(keys, RANDOM_SOURCE)
         by_key = {f"{row['file']}:{row['line']}": row for row in pool}
         if len(order) < wanted:
@@ -773,6 +778,8 @@ def main():
     parser.add_argument("--add", type=int, default=0,
                         help="draw this many further rows into an existing table")
     parser.add_argument("--seed", default=None, help="seed text of a further draw")
+    parser.add_argument("--kind", choices=["control", "datapath"], default=None,
+                        help="draw the further rows from one class only, to keep the halves")
     args = parser.parse_args()
 
     pool = candidates()
@@ -800,9 +807,11 @@ def main():
     else:
         seed_text, count = SEED_TEXT, DRAW_COUNT
 
+    # a line that moved since its row was drawn is known by its text
     taken = {(row["file"], row["line"]) for row in rows}
+    taken |= {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
-    for row in draw(pool, count, seed_text, taken):
+    for row in draw(pool, count, seed_text, taken, args.kind):
         operator, new = pick_fault(row, seed_text)
         rows.append({
             "id": f"m{next_id:02d}",
