@@ -35,6 +35,7 @@ include dv/unit/rs/unit.mk
 include dv/unit/core/unit.mk
 include dv/tb/tb.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 TEST_TARGETS := test-model test-bch test-rs test-core test-top
 
