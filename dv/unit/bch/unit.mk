@@ -20,7 +20,7 @@ BCH_TB_CPP := \
 
 BCH_TB_DEPS := $(BCH_TB_CPP) $(BCH_UNIT_DIR)/bch_reference.h $(BCH_UNIT_DIR)/unit.mk
 
-BCH_VERILATOR_FLAGS := --cc --exe --build -j 2 --assert \
+BCH_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert \
 	--x-assign unique --x-initial unique \
 	-CFLAGS -O2 -CFLAGS -I$(abspath $(BCH_UNIT_DIR)) \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
