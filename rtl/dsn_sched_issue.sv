@@ -214,19 +214,34 @@ module dsn_sched_issue #(
     end
   end
 
-  logic                 issue_now;
-  logic                 past_issue;
+  logic                               issue_now;
+  logic                               past_issue;
 
   // Set start. Every nonzero group counts for the budget. When the whole set fits in what is
   // left, it is counted at once and groups whose nonzero components all failed on their
   // present state are skipped, since decoding them again changes nothing. Otherwise every
   // nonzero group is issued and counted in order, so the budget ends exactly where it should.
-  slot_t                load_slot;
-  logic  [  GROUPS-1:0] load_nonzero;
-  logic  [  GROUPS-1:0] load_active;
-  logic  [BUDGET_W-1:0] load_count;
-  logic  [BUDGET_W-1:0] budget_now;
-  logic                 load_fits;
+  slot_t                              load_slot;
+  logic  [  GROUPS-1:0]               load_nonzero;
+  logic  [  GROUPS-1:0]               load_active;
+  logic  [   SLOTS-1:0][BUDGET_W-1:0] slot_count;
+  logic  [BUDGET_W-1:0]               load_count;
+  logic  [BUDGET_W-1:0]               budget_now;
+  logic  [  BUDGET_W:0]               room_idle;
+  logic  [  BUDGET_W:0]               room_issue;
+  logic                               budget_step;
+  logic                               load_fits;
+
+  // Every slot's nonzero groups are counted before the slot is chosen, and the room left in
+  // the budget comes from the flops, to keep the popcount off the path from the slot select.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_count[slot] = '0;
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        slot_count[slot] += BUDGET_W'(group_nonzero_i[slot][group]);
+      end
+    end
+  end
 
   always_comb begin
     case (state_q)
@@ -236,13 +251,15 @@ module dsn_sched_issue #(
       default: load_slot = set_slot;
     endcase
     load_nonzero = group_nonzero_i[load_slot];
-    load_active  = group_active_i[load_slot];
-    load_count   = '0;
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      load_count += BUDGET_W'(load_nonzero[group]);
-    end
-    budget_now = budget_q + BUDGET_W'(issue_now && !counted_q);
-    load_fits  = {1'b0, budget_now} + {1'b0, load_count} <= (BUDGET_W + 1)'(G_MAX);
+    load_active = group_active_i[load_slot];
+    load_count = slot_count[load_slot];
+    budget_step = issue_now && !counted_q;
+    budget_now = budget_q + BUDGET_W'(budget_step);
+    // one bit more, so a budget past G_MAX leaves no room
+    room_idle = (BUDGET_W + 1)'(G_MAX) - {1'b0, budget_q};
+    room_issue = room_idle - (BUDGET_W + 1)'(32'd1);
+    load_fits    = budget_step ? !room_issue[BUDGET_W] && {1'b0, load_count} <= room_issue
+        : !room_idle[BUDGET_W] && {1'b0, load_count} <= room_idle;
   end
 
   assign past_issue = period_delay > cycle_t'(T_ISSUE);

@@ -10,7 +10,10 @@ module dsn_sched_route #(
 ) (
     input logic clk,
     input logic rst_n,
+    // The router takes the targets and flips of a result, not its tag or verdicts.
+    // verilator lint_off UNUSEDSIGNAL
     input result_t result_i,
+    // verilator lint_on UNUSEDSIGNAL
     output upd_t [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
     input logic [dsn_sched_pkg::LANES-1:0] lane_ready_i,
     output logic done_o,
@@ -27,7 +30,9 @@ module dsn_sched_route #(
   localparam int unsigned UPDATES = GROUP_FLIPS;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
-  localparam int unsigned PICK_W = $clog2(UPD_PORTS + 1);
+  localparam int unsigned COUNT_W = 3;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(UPD_PORTS + 1);
+  localparam int unsigned PREFIX_STEPS = $clog2(LANES);
   localparam logic [COMPS-1:0][STATE_W-1:0] ROW_DELTA = row_delta_table();
   localparam logic [COMPS-1:0][STATE_W-1:0] COL_DELTA = col_delta_table();
 
@@ -35,22 +40,57 @@ module dsn_sched_route #(
     $error("dsn_sched_route depth must be a power of two");
   end
 
-  // Result buffer
-  result_t [  DEPTH-1:0] buffer_q;
-  logic    [  PTR_W-1:0] head_q;
-  logic    [  PTR_W-1:0] tail_q;
-  logic    [LEVEL_W-1:0] level_q;
-  logic                  pop;
-  // The router reads the flips and targets of the head, not its own slot, tag or verdicts.
-  // verilator lint_off UNUSEDSIGNAL
-  result_t               head;
-  // verilator lint_on UNUSEDSIGNAL
+  // Result buffer. Each flip is kept as its half and crossing target, found on the way in,
+  // so that the position compare is off the path from the head to the pick.
+  typedef struct packed {
+    slot_t                                            slot;
+    slot_t                                            prev_slot;
+    slot_t                                            next_slot;
+    logic                                             has_prev;
+    logic                                             has_next;
+    logic [GROUP_W-1:0]                               group;
+    logic [LANES-1:0][FLIPS_PER_COMP-1:0]             flip_valid;
+    logic [LANES-1:0][FLIPS_PER_COMP-1:0]             column_half;
+    logic [LANES-1:0][FLIPS_PER_COMP-1:0][COMP_W-1:0] target;
+  } entry_t;
+
+  entry_t [  DEPTH-1:0] buffer_q;
+  logic   [  PTR_W-1:0] head_q;
+  logic   [  PTR_W-1:0] tail_q;
+  logic   [LEVEL_W-1:0] level_q;
+  logic                 pop;
+  entry_t               head;
+  entry_t               incoming;
+
+  always_comb begin
+    incoming            = '0;
+    incoming.slot       = result_i.slot;
+    incoming.prev_slot  = result_i.prev_slot;
+    incoming.next_slot  = result_i.next_slot;
+    incoming.has_prev   = result_i.has_prev;
+    incoming.has_next   = result_i.has_next;
+    incoming.group      = result_i.group;
+    incoming.flip_valid = result_i.flip_valid;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
+        logic [COMP_POS_W-1:0] position;
+        // verilator lint_off UNUSEDSIGNAL
+        // Targets are below 510, so their top bits are zero.
+        logic [COMP_POS_W-1:0] target;
+        // verilator lint_on UNUSEDSIGNAL
+        position = result_i.flip_position[lane][flip];
+        incoming.column_half[lane][flip] = position < COMP_POS_W'(BLOCK_SIZE);
+        target = incoming.column_half[lane][flip] ? position : position - COMP_POS_W'(BLOCK_SIZE);
+        incoming.target[lane][flip] = target[COMP_W-1:0];
+      end
+    end
+  end
 
   assign head = buffer_q[head_q];
 
   always_ff @(posedge clk) begin
     if (result_i.valid) begin
-      buffer_q[tail_q] <= result_i;
+      buffer_q[tail_q] <= incoming;
     end
   end
 
@@ -75,17 +115,12 @@ module dsn_sched_route #(
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
         int unsigned index;
-        logic [COMP_POS_W-1:0] position;
-        // verilator lint_off UNUSEDSIGNAL
-        // Targets are below 510, so their top bits are zero.
-        logic [COMP_POS_W-1:0] target;
-        // verilator lint_on UNUSEDSIGNAL
+        logic [COMP_W-1:0] target;
         logic column_half;
         logic [COMP_W-1:0] source;
         index = lane * FLIPS_PER_COMP + flip;
-        position = head.flip_position[lane][flip];
-        column_half = position < COMP_POS_W'(BLOCK_SIZE);
-        target = column_half ? position : position - COMP_POS_W'(BLOCK_SIZE);
+        column_half = head.column_half[lane][flip];
+        target = head.target[lane][flip];
         source = {head.group, LANE_W'(lane)};
         // a set that has no slot takes no crossing update
         update_valid[index] = level_q != '0 && head.flip_valid[lane][flip]
@@ -99,22 +134,76 @@ module dsn_sched_route #(
     end
   end
 
-  // Up to four a lane a cycle
+  // Up to four a lane a cycle, the first pending ones in index order. An update's port is
+  // the number of pending updates before it in its lane, counted per decoding component and
+  // then through a four-step prefix over the components, because a plain running count over
+  // all 48 updates was far too deep for one cycle. Counts saturate at five.
   logic [UPDATES-1:0] done_q;
   logic [UPDATES-1:0] taken;
+
+  function automatic logic [COUNT_W-1:0] add_saturated(logic [COUNT_W-1:0] left,
+                                                       logic [COUNT_W-1:0] right);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, left} + {1'b0, right};
+    return (sum > {1'b0, COUNT_MAX}) ? COUNT_MAX : sum[COUNT_W-1:0];
+  endfunction
+
+  logic [LANES-1:0][   UPDATES-1:0]                           pending;
+  logic [LANES-1:0][PREFIX_STEPS:0][  LANES-1:0][COUNT_W-1:0] prefix;
+  logic [LANES-1:0][   UPDATES-1:0][COUNT_W-1:0]              rank;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned index = 0; index < UPDATES; index++) begin
+        pending[lane][index] = update_valid[index] && !done_q[index]
+            && update_lane[index] == LANE_W'(lane);
+      end
+
+      // pending updates of each component, then inclusive prefix sums over the components
+      for (int unsigned source = 0; source < LANES; source++) begin
+        prefix[lane][0][source] = '0;
+        for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
+          prefix[lane][0][source] += COUNT_W'(pending[lane][source*FLIPS_PER_COMP+flip]);
+        end
+      end
+      for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
+        for (int unsigned source = 0; source < LANES; source++) begin
+          if (source >= (1 << step)) begin
+            prefix[lane][step+1][source] =
+                add_saturated(prefix[lane][step][source], prefix[lane][step][source-(1<<step)]);
+          end else begin
+            prefix[lane][step+1][source] = prefix[lane][step][source];
+          end
+        end
+      end
+
+      for (int unsigned source = 0; source < LANES; source++) begin
+        logic [COUNT_W-1:0] earlier;
+        earlier = (source == 0) ? '0 : prefix[lane][PREFIX_STEPS][source-1];
+        for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
+          rank[lane][source*FLIPS_PER_COMP+flip] = earlier;
+          earlier = add_saturated(earlier, COUNT_W'(pending[lane][source*FLIPS_PER_COMP+flip]));
+        end
+      end
+    end
+  end
 
   always_comb begin
     upd_o = '0;
     taken = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [PICK_W-1:0] picked;
-      picked = '0;
       for (int unsigned index = 0; index < UPDATES; index++) begin
-        if (lane_ready_i[lane] && update_valid[index] && !done_q[index]
-            && update_lane[index] == LANE_W'(lane) && picked < PICK_W'(UPD_PORTS)) begin
-          upd_o[lane][picked[PICK_W-2:0]] = update[index];
+        if (lane_ready_i[lane] && pending[lane][index]
+            && rank[lane][index] < COUNT_W'(UPD_PORTS)) begin
           taken[index] = 1'b1;
-          picked += PICK_W'(32'd1);
+        end
+      end
+      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+        for (int unsigned index = 0; index < UPDATES; index++) begin
+          if (lane_ready_i[lane] && pending[lane][index]
+              && rank[lane][index] == COUNT_W'(port)) begin
+            upd_o[lane][port] |= update[index];
+          end
         end
       end
     end

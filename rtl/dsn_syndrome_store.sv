@@ -50,7 +50,9 @@ module dsn_syndrome_store #(
   localparam int unsigned ARRIVING_LEVEL_W = $clog2(ARRIVING_DEPTH + 1);
 
   // Arrival rows to lanes. A parity word holds 16 consecutive slots, so a lane sees at most
-  // two rows in a cycle, one from each block at a block boundary.
+  // two rows in a cycle, one from each block at a block boundary. Rows of a block whose start
+  // the scheduler never saw (after a reset, or at lock in mid-block) have no slot and are
+  // dropped, because that block is never protected.
   upd_t [LANES-1:0][1:0] row_upd;
 
   always_comb begin
@@ -231,25 +233,15 @@ module dsn_syndrome_store #(
   endfunction
 
   logic assert_rows_fit;
-  logic assert_rows_mapped;
   always_comb begin
-    assert_rows_fit    = 1'b1;
-    assert_rows_mapped = 1'b1;
+    assert_rows_fit = 1'b1;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (rows_in_lane(row_syn_i, LANE_W'(lane)) > 2) assert_rows_fit = 1'b0;
-    end
-    for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
-      if (row_syn_i[index].valid && !tag_mapped_i[row_syn_i[index].block]) begin
-        assert_rows_mapped = 1'b0;
-      end
     end
   end
 
   rows_fit_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_rows_fit);
-
-  rows_mapped_a :
-  assert property (@(posedge clk) disable iff (!rst_n) assert_rows_mapped);
 
   // Updates are offered only where both queues of the lane have room
   logic assert_upd_ready;

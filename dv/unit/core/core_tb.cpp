@@ -87,10 +87,30 @@ struct CaseConfig {
   uint64_t seed = 1;
   std::function<void(int64_t, BitMatrix&, dsn::Xoshiro256&)> errors;
   std::function<int(int64_t)> passes_for;  // by set k of the period, else `passes`
+  int first_frame = 0;             // MFAS of the first staircase frame
+  // Line gap after the start word or the completing word of a block
+  int64_t gap_after_start = -1;
+  int64_t gap_after_complete = -1;
+  int gap_cycles = 0;
+  // Flush pulse or receive reset, some cycles after the start of a block; the stream then
+  // resumes at word 0 of a later frame
+  int64_t flush_block = -1;
+  int64_t reset_block = -1;
+  int disrupt_delay = 0;
+  int reset_cycles = 8;
+  int skip_frames = 1;
+  // flip_ready_i held low in the period of set `hold_set`, from s + hold_from to s + hold_to
+  int64_t hold_set = -1;
+  int hold_from = 0;
+  int hold_to = 0;
   // Expectations beyond bit-exactness
   bool expect_veto_frozen = false;
   bool expect_veto_crossing = false;
   bool expect_flags = false;
+  bool expect_budget = false;
+  bool expect_late_newest = false;  // set k of some period completes after C_WAIT
+  bool expect_early_load = false;   // some column load comes before its period start
+  bool expect_overrun = false;
   bool report_gating = false;
   double min_gated = 0.0;
 };
@@ -106,6 +126,9 @@ struct CaseResult {
   int arriving_peak = 0;
   int overruns = 0;
   int latest_issue = 0;  // cycles after the period start
+  int late_flips = 0;     // flips into flushed blocks after the flush
+  int late_newest = 0;
+  int early_loads = 0;
   dsn::PeriodStats totals;
 };
 
@@ -114,7 +137,7 @@ class CoreBench {
   explicit CoreBench(const CaseConfig& cfg)
       : cfg_(cfg),
         code_(BchCodec::production()),
-        window_(code_, window_config(cfg)),
+        window_(std::make_unique<StaircaseWindow>(code_, window_config(cfg))),
         rng_(cfg.seed),
         dut_(std::make_unique<Vdsn_sc_decode_core>(&context_)) {}
 
@@ -141,6 +164,8 @@ class CoreBench {
     bool flags_seen = false;
     std::vector<uint8_t> expected_flags;
     bool flags_known = false;
+    bool flushed = false;     // a flush or reset came after its first word
+    bool is_protected = false;
   };
 
   struct Period {
@@ -197,6 +222,12 @@ class CoreBench {
 
   void drive_word();
   void drive_arrival();
+  void disrupt(bool reset);
+  void resync_model();
+  bool usable(int64_t index) const {
+    auto it = blocks_.find(index);
+    return it != blocks_.end() && it->second.started && !it->second.flushed && it->second.complete;
+  }
   void run_model(uint64_t now);
   void execute_period(Period& p);
   void check_period_flips(int64_t k);
@@ -208,7 +239,7 @@ class CoreBench {
 
   CaseConfig cfg_;
   const BchCodec& code_;
-  StaircaseWindow window_;
+  std::unique_ptr<StaircaseWindow> window_;
   dsn::Xoshiro256 rng_;
   VerilatedContext context_;
   std::unique_ptr<Vdsn_sc_decode_core> dut_;
@@ -216,7 +247,7 @@ class CoreBench {
 
   uint64_t cycle_ = 0;
   uint64_t seq_ = 0;            // words sent, so the window address is seq mod 2560
-  int64_t frame_ = -1;          // current frame, -1 is the RS frame with MFAS 254
+  int64_t frame_ = -1;          // current frame, first_frame - 1 is an RS frame
   int word_index_ = 0;
   bool stream_done_ = false;
   int64_t last_block_ = 0;
@@ -233,6 +264,18 @@ class CoreBench {
   bool trace_ = std::getenv("CORE_TRACE") != nullptr;
   int state_cycles_[8] = {};
   int issued_ = 0, stalled_ = 0, deep_route_ = 0, deep_flip_ = 0;
+
+  // gaps, flush, reset and held backpressure
+  int64_t chain_block_ = INT64_MIN;
+  std::set<std::pair<int64_t, int>> open_rows_;  // rows whose column 0 came since the last flush
+  uint64_t gap_until_ = 0;
+  uint64_t flush_cycle_ = UINT64_MAX;
+  uint64_t reset_cycle_ = UINT64_MAX;
+  uint64_t resume_cycle_ = 0;
+  bool hold_known_ = false;
+  uint64_t hold_start_ = 0;
+  uint64_t hold_last_land_ = 0;
+  bool hold_overrun_ = false;
 };
 
 void CoreBench::tick() {
@@ -248,13 +291,20 @@ void CoreBench::tick() {
 void CoreBench::drive_word() {
   auto& w = dut_->word_i;
   for (int i = 0; i < static_cast<int>(w.Words); ++i) w[i] = 0;
+  // the flush pulse comes without a word
+  if (cycle_ == flush_cycle_) {
+    put_bits(w, 0, 1, 1);
+    disrupt(false);
+    return;
+  }
+  if (cycle_ < gap_until_ || cycle_ < resume_cycle_) return;
   const bool gap = cfg_.valid_rate < 1.0 && rng_.uniform() >= cfg_.valid_rate;
   if (stream_done_ || gap) return;
 
   const int64_t frame = frame_;
   const int index = word_index_;
   const int mfas = static_cast<int>((frame + dsn::kMfFrames) % dsn::kMfFrames);
-  const bool staircase = frame >= 0;
+  const bool staircase = frame >= cfg_.first_frame;
   const int addr = static_cast<int>(seq_ % kWindowWords);
   if (index == 0) frame_seq_[frame] = seq_;
   addr_word_[addr] = {frame, index};
@@ -280,16 +330,27 @@ void CoreBench::drive_word() {
         if (blk >= 1) {
           periods_.push_back({blk - 1, cycle_});
           dut_->passes_i = passes_for(blk - 1);
+          if (blk - 1 == cfg_.hold_set) {
+            hold_known_ = true;
+            hold_start_ = cycle_;
+          }
         }
+        if (blk == cfg_.gap_after_start) gap_until_ = cycle_ + 1 + cfg_.gap_cycles;
+        if (blk == cfg_.flush_block) flush_cycle_ = cycle_ + cfg_.disrupt_delay;
+        if (blk == cfg_.reset_block) reset_cycle_ = cycle_ + cfg_.disrupt_delay;
       }
-      if (pl.column == kN - 1) {
+      // the arrival unit gives a row only when its whole info half came since the last flush,
+      // and a column load only for a block whose every word did
+      if (pl.column == 0) open_rows_.insert({blk, row});
+      if (pl.column == kN - 1 && open_rows_.erase({blk, row})) {
         Event& ev = events_[cycle_ + kArrivalLatency];
         ev.rows.push_back({blk, row});
-        if (row == kN - 1) {
-          Block& bl = block(blk);
+        Block& bl = block(blk);
+        if (row == kN - 1 && bl.started && !bl.flushed) {
           bl.complete = true;
           bl.complete_cycle = cycle_;
           ev.complete = blk;
+          if (blk == cfg_.gap_after_complete) gap_until_ = cycle_ + 1 + cfg_.gap_cycles;
         }
       }
     }
@@ -302,6 +363,42 @@ void CoreBench::drive_word() {
     int row = 0;
     if (block_of(frame_, 0, &row) > last_block_) stream_done_ = true;
   }
+}
+
+// A flush or a receive reset: every block so far becomes unprotected, the model starts
+// again empty, and the stream resumes at word 0 of a later frame
+void CoreBench::disrupt(bool reset) {
+  for (auto& kv : blocks_) {
+    kv.second.flushed = true;
+    kv.second.in_model = false;
+    if (reset) kv.second.flags_seen = true;  // the reset drops their records
+  }
+  window_->clear();
+  open_rows_.clear();
+  for (auto& p : periods_) p.executed = true;
+  rtl_flips_.clear();
+  model_flips_.clear();
+  if (reset) {
+    events_.clear();
+    landing_.clear();
+    seq_ = 0;
+  }
+  frame_ += 1 + cfg_.skip_frames;
+  word_index_ = 0;
+  int row = 0;
+  if (block_of(frame_, 0, &row) > last_block_) stream_done_ = true;
+}
+
+// After an overrun the model takes the stored bits, which hold the core's own flips
+void CoreBench::resync_model() {
+  auto fresh = std::make_unique<StaircaseWindow>(code_, window_->config());
+  for (auto& kv : blocks_) {
+    const Block& b = kv.second;
+    if (kv.first < 0 || !b.in_model || !window_->has(kv.first)) continue;
+    fresh->add_block(kv.first, b.stored, kv.first == chain_block_, b.is_protected);
+    if (window_->frozen(kv.first)) fresh->freeze(kv.first);
+  }
+  window_ = std::move(fresh);
 }
 
 void CoreBench::drive_arrival() {
@@ -325,6 +422,8 @@ void CoreBench::drive_arrival() {
   }
   if (ev.complete >= 0) {
     const int64_t blk = ev.complete;
+    auto next = blocks_.find(blk + 1);
+    if (next == blocks_.end() || !next->second.started) ++result_.early_loads;
     const BitMatrix& m = block(blk).received;
     for (int c = 0; c < kN; ++c) put_bits(col, 32 * c, 32, column_state(m, c));
     put_bits(col, 16320, 3, static_cast<uint64_t>(blk & 127) & 7);
@@ -339,19 +438,23 @@ void CoreBench::run_model(uint64_t now) {
   // blocks join the model when they complete, in order
   for (auto& kv : blocks_) {
     Block& b = kv.second;
-    if (kv.first < 0 || b.in_model || !b.complete || b.complete_cycle > now) continue;
+    if (kv.first < 0 || b.in_model || !b.started || b.flushed || !b.complete || b.complete_cycle > now) continue;
     bool ready = true;
     for (auto& p : periods_)
       if (!p.executed && p.newest < kv.first) ready = false;  // an older period first
     if (!ready) continue;
-    window_.add_block(kv.first, b.received, kv.first == 0, true);
+    // whole since the last flush, after a whole block or the known-zero block of a chain
+    const bool chain = kv.first == chain_block_;
+    b.is_protected = chain || usable(kv.first - 1);
+    window_->add_block(kv.first, b.received, chain, b.is_protected);
     b.in_model = true;
   }
   for (auto& p : periods_) {
     if (p.executed) continue;
+    // set k can be complete before its period starts, at a multiframe boundary
+    if (p.start > now) break;
     auto it = blocks_.find(p.newest);
-    const bool complete = it != blocks_.end() && it->second.complete &&
-                          it->second.complete_cycle <= p.start + kCWait;
+    const bool complete = usable(p.newest) && it->second.complete_cycle <= p.start + kCWait;
     if (!complete && now < p.start + kCWait) break;
     if (complete && !it->second.in_model) break;
     execute_period(p);
@@ -365,19 +468,22 @@ void CoreBench::execute_period(Period& p) {
     if (kv.first < 0 || !b.in_model || b.frozen) continue;
     const bool by_time = b.first_cycle + cfg_.latency < p.start + kTSched;
     if (kv.first <= k - 4 || by_time) {
-      window_.freeze(kv.first);
+      window_->freeze(kv.first);
       b.frozen = true;
-      b.expected_flags = window_.nonzero_components(kv.first);
+      if (trace_)
+        std::printf("  freeze block %lld at the period of set %lld\n", static_cast<long long>(kv.first),
+                    static_cast<long long>(k));
+      b.expected_flags = window_->nonzero_components(kv.first);
       b.flags_known = true;
     }
   }
   auto it = blocks_.find(k);
-  const bool newest_live = it != blocks_.end() && it->second.complete &&
-                           it->second.complete_cycle <= p.start + kCWait;
-  dsn::WindowConfig wc = window_.config();
+  const bool newest_live = usable(k) && it->second.complete_cycle <= p.start + kCWait;
+  if (!newest_live && it != blocks_.end() && it->second.started && !it->second.flushed) ++result_.late_newest;
+  dsn::WindowConfig wc = window_->config();
   wc.passes = std::max(1, passes_for(k));
-  window_.set_config(wc);
-  const dsn::PeriodStats st = window_.run_period(k, newest_live);
+  window_->set_config(wc);
+  const dsn::PeriodStats st = window_->run_period(k, newest_live);
   result_.totals.groups_issued += st.groups_issued;
   result_.totals.corrected += st.corrected;
   result_.totals.flips += st.flips;
@@ -390,7 +496,7 @@ void CoreBench::execute_period(Period& p) {
     std::printf("  model period of set %lld: passes %d, groups %d, corrected %d, budget %s\n",
                 static_cast<long long>(k), st.passes_run, st.groups_issued, st.corrected,
                 st.budget_hit ? "hit" : "left");
-  for (const dsn::FlipRecord& fl : window_.take_flips()) {
+  for (const dsn::FlipRecord& fl : window_->take_flips()) {
     const int64_t mf = fl.block / dsn::kBlocksPerMf;
     const int u = static_cast<int>(fl.block % dsn::kBlocksPerMf) * kN + fl.row;
     const int64_t frame = mf * dsn::kMfFrames + u / dsn::kSlotsPerFrame;
@@ -402,7 +508,7 @@ void CoreBench::execute_period(Period& p) {
   p.executed = true;
   // old blocks leave the model
   for (auto& kv : blocks_)
-    if (kv.second.in_model && kv.first <= k - 7 && window_.has(kv.first)) window_.release(kv.first);
+    if (kv.second.in_model && kv.first <= k - 7 && window_->has(kv.first)) window_->release(kv.first);
 }
 
 void CoreBench::take_flips() {
@@ -417,8 +523,6 @@ void CoreBench::take_flips() {
     const int bit = static_cast<int>(f & 0x1ff);
     ++count;
     ++result_.flips;
-    const std::pair<int, int> key{addr, bit};
-    if (!rtl_flips_.erase(key)) rtl_flips_.insert(key);
     // the testbench's copy of the stored bits
     auto aw = addr_word_.find(addr);
     if (aw == addr_word_.end()) {
@@ -435,9 +539,18 @@ void CoreBench::take_flips() {
     }
     if (bi->second.frozen) fail("flip into a frozen block " + std::to_string(blk));
     bi->second.stored.flip(row, pl.column);
+    // decodes in flight at a flush may still write flushed words, which depart flagged
+    if (bi->second.flushed) {
+      ++result_.late_flips;
+      continue;
+    }
+    const std::pair<int, int> key{addr, bit};
+    if (!rtl_flips_.erase(key)) rtl_flips_.insert(key);
   }
   if (count == 0) fail("flip group offered with no flip");
-  landing_.push_back({cycle_ + 1 + rng_.below(12), count});
+  const uint64_t land = cycle_ + 1 + rng_.below(12);
+  landing_.push_back({land, count});
+  if (hold_known_ && cycle_ >= hold_start_) hold_last_land_ = std::max(hold_last_land_, land);
 }
 
 void CoreBench::take_flags() {
@@ -462,9 +575,21 @@ void CoreBench::take_flags() {
   if (cycle_ > b.first_cycle + cfg_.latency) fail("flags after the first departure of block " + std::to_string(blk));
   // a block cut off by the end of the stream never completes
   if (blk > last_block_) return;
-  if (!prot) fail("block " + std::to_string(blk) + " flagged unprotected");
+  if (b.flushed) {
+    if (prot) fail("flushed block " + std::to_string(blk) + " flagged protected");
+    return;
+  }
+  if (!b.in_model) {
+    fail("flags of block " + std::to_string(blk) + " before it was complete");
+    return;
+  }
+  if (prot != b.is_protected) {
+    fail("block " + std::to_string(blk) + (prot ? " flagged protected" : " flagged unprotected"));
+    return;
+  }
+  if (!prot) return;
   // set final: the model's state of the block's own set
-  std::vector<uint8_t> expect = b.flags_known ? b.expected_flags : window_.nonzero_components(blk);
+  std::vector<uint8_t> expect = b.flags_known ? b.expected_flags : window_->nonzero_components(blk);
   int rows = 0;
   for (int r = 0; r < kN; ++r) {
     const bool got = get_bits(fl, r, 1);
@@ -487,14 +612,14 @@ void CoreBench::shadow_check(const char* when) {
     // newest block with this tag that the model holds whole
     int64_t set = INT64_MIN;
     for (auto& kv : blocks_)
-      if (kv.first >= 0 && (kv.first & 7) == tag && kv.second.in_model && window_.has(kv.first)) set = kv.first;
+      if (kv.first >= 0 && (kv.first & 7) == tag && kv.second.in_model && window_->has(kv.first)) set = kv.first;
     if (set == INT64_MIN) continue;
-    if (set > 0 && !window_.has(set - 1)) continue;  // dead set
+    if (set > 0 && !window_->has(set - 1)) continue;  // dead set
     for (int c = 0; c < kN; ++c) {
       const uint32_t rtl = core_store_state(root, slot, c);
       uint32_t bits = row_state(blocks_[set].stored, c);
       if (set > 0) bits ^= column_state(blocks_[set - 1].stored, c);
-      const uint32_t model = window_.state(set, c);
+      const uint32_t model = window_->state(set, c);
       if (rtl != bits) {
         char buf[160];
         std::snprintf(buf, sizeof buf, "%s: set %lld component %d stores %08x, bits give %08x", when,
@@ -520,10 +645,19 @@ void CoreBench::check_period_flips(int64_t k) {
                   static_cast<long long>(k), rtl_flips_.size(), model_flips_.size());
     fail(buf);
     if (trace_) {
+      auto where = [this](const std::pair<int, int>& f) {
+        auto aw = addr_word_.find(f.first);
+        if (aw == addr_word_.end()) return std::string("?");
+        const Place pl = frame_places()[aw->second.second * 512 + f.second];
+        int row = 0;
+        const int64_t blk = block_of(aw->second.first, pl.slot, &row);
+        return "block " + std::to_string(blk) + " row " + std::to_string(row) + " column " +
+               std::to_string(pl.column);
+      };
       for (const auto& f : rtl_flips_)
-        if (!model_flips_.count(f)) std::printf("  core only: addr %d bit %d\n", f.first, f.second);
+        if (!model_flips_.count(f)) std::printf("  core only: %s\n", where(f).c_str());
       for (const auto& f : model_flips_)
-        if (!rtl_flips_.count(f)) std::printf("  model only: addr %d bit %d\n", f.first, f.second);
+        if (!rtl_flips_.count(f)) std::printf("  model only: %s\n", where(f).c_str());
     }
   }
   rtl_flips_.clear();
@@ -531,10 +665,11 @@ void CoreBench::check_period_flips(int64_t k) {
 }
 
 CaseResult CoreBench::run() {
-  // frame geometry tells when the stream ends
-  int row = 0;
-  last_block_ = cfg_.blocks - 1;
-  (void)row;
+  // frame geometry tells when the stream ends; a block starts in frame 0 and in odd frames
+  frame_ = cfg_.first_frame - 1;
+  const int64_t first_block = (cfg_.first_frame + 1) / 2;
+  last_block_ = first_block + cfg_.blocks - 1;
+  if (cfg_.first_frame == 0) chain_block_ = 0;
 
   dut_->rst_n = 0;
   dut_->test_mode_i = 0;
@@ -557,9 +692,17 @@ CaseResult CoreBench::run() {
       break;
     }
     dut_->clk = 0;
+    if (cycle_ == reset_cycle_) {
+      disrupt(true);
+      resume_cycle_ = cycle_ + cfg_.reset_cycles;
+    }
+    const bool in_reset = cycle_ >= reset_cycle_ && cycle_ < resume_cycle_;
+    dut_->rst_n = !in_reset;
     drive_word();
-    drive_arrival();
-    dut_->flip_ready_i = rng_.uniform() < cfg_.ready_rate;
+    if (!in_reset) drive_arrival();
+    dut_->flip_ready_i = !in_reset && rng_.uniform() < cfg_.ready_rate;
+    if (hold_known_ && cycle_ >= hold_start_ + cfg_.hold_from && cycle_ <= hold_start_ + cfg_.hold_to)
+      dut_->flip_ready_i = 0;
     int pending = 0;
     for (auto& l : landing_)
       if (l.first > cycle_) pending += l.second;
@@ -588,10 +731,18 @@ CaseResult CoreBench::run() {
     }
     if (dut_->overrun_o) {
       ++result_.overruns;
-      fail("overrun");
+      const bool held = cfg_.expect_overrun && hold_known_ && !hold_overrun_ &&
+                        cycle_ >= hold_start_ + kTIssue && cycle_ < hold_start_ + kTSched;
+      if (held)
+        hold_overrun_ = true;
+      else
+        fail("overrun");
     }
-    if (dut_->rootp->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__issue_now && !periods_.empty())
-      result_.latest_issue = std::max(result_.latest_issue, static_cast<int>(cycle_ - periods_.back().start));
+    if (dut_->rootp->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_issue__DOT__issue_now && !periods_.empty()) {
+      const int after = static_cast<int>(cycle_ - periods_.back().start);
+      result_.latest_issue = std::max(result_.latest_issue, after);
+      if (after > kTIssue) fail("a decode issued after s + T_ISSUE");
+    }
     if (cycle_ >= gated_from) {
       ++result_.cycles;
       result_.dec_active += dut_->dec_active_o;
@@ -609,7 +760,18 @@ CaseResult CoreBench::run() {
           issued_ = stalled_ = deep_route_ = deep_flip_ = 0;
           for (int& x : state_cycles_) x = 0;
         }
-        if (p.newest >= 1) {
+        if (p.newest >= 1 && p.newest - 1 == cfg_.hold_set && cfg_.expect_overrun) {
+          // The overrun period is the one place where the core may differ from the model, so
+          // its flips are not compared. They must all land by s + T_SCHED, and the model then
+          // goes on from the stored bits.
+          run_model(cycle_ - 1);
+          if (!hold_overrun_) fail("no overrun in the held period");
+          if (hold_last_land_ > hold_start_ + kTSched) fail("flips of the overrun period landed late");
+          rtl_flips_.clear();
+          model_flips_.clear();
+          resync_model();
+          shadow_check("after the overrun");
+        } else if (p.newest >= 1) {
           run_model(cycle_ - 1);
           check_period_flips(p.newest - 1);
           shadow_check("period start");
@@ -642,6 +804,7 @@ CaseResult CoreBench::run() {
   for (auto& kv : blocks_)
     if (result_.pass && kv.first >= 0 && kv.first <= last_block_ - 1 && kv.second.started && !kv.second.flags_seen)
       fail("no flags for block " + std::to_string(kv.first));
+  if (result_.pass && cfg_.expect_overrun && !hold_overrun_) fail("no overrun");
   result_.near_peak = core_near_peak(dut_->rootp);
   result_.arriving_peak = core_arriving_peak(dut_->rootp);
   dut_->final();
@@ -804,6 +967,84 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // A realignment flush 30 cycles into the period of set 5, while its first pass issues
+    CaseConfig c;
+    c.name = "flush in mid-traffic";
+    c.blocks = 14;
+    c.seed = 31;
+    c.flush_block = 6;
+    c.disrupt_delay = 30;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    // Receive reset 80 cycles into the period of set 5, just after its first pass left the
+    // decoders. The first word comes in the first cycle after the reset ends. A reset with
+    // requests inside the decoders stops the simulator on the decoder's latency_a, whose
+    // attempts outlive the reset there.
+    CaseConfig c;
+    c.name = "receive reset in mid-traffic";
+    c.blocks = 14;
+    c.seed = 32;
+    c.reset_block = 6;
+    c.disrupt_delay = 80;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    CaseConfig c;
+    c.name = "G_MAX budget binding at BER 1e-2, P = 8";
+    c.blocks = 7;
+    c.seed = 33;
+    c.passes = 8;
+    c.ready_rate = 1.0;
+    c.expect_budget = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-2, rng); };
+    cases.push_back(c);
+  }
+  {
+    // Across a multiframe boundary block 127 completes in the last word of the multiframe,
+    // and a line gap puts its column load well before the period start of block 128
+    CaseConfig c;
+    c.name = "column load before its period start";
+    c.blocks = 17;
+    c.seed = 34;
+    c.first_frame = 229;
+    c.gap_after_complete = 127;
+    c.gap_cycles = 12;
+    c.expect_early_load = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    // A 200-cycle line gap after the start of B_5 holds back the last parities of B_4
+    CaseConfig c;
+    c.name = "set k missing C_WAIT";
+    c.blocks = 10;
+    c.seed = 35;
+    c.gap_after_start = 5;
+    c.gap_cycles = 200;
+    c.expect_late_newest = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    // flip_ready_i held low from s + 16 to s + 445 in the period of set 6, so issue runs into
+    // T_ISSUE. The model comparison is suspended for that period only.
+    CaseConfig c;
+    c.name = "directed overrun, model comparison suspended for the period of set 6";
+    c.blocks = 12;
+    c.seed = 36;
+    c.ready_rate = 0.9;
+    c.hold_set = 6;
+    c.hold_from = 16;
+    c.hold_to = 445;
+    c.expect_overrun = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
+    cases.push_back(c);
+  }
+
   int passed = 0, failed = 0;
   const char* only = std::getenv("CORE_CASE");
   int index = 0;
@@ -818,6 +1059,18 @@ int main(int argc, char** argv) {
     if (r.pass && c.expect_veto_crossing && r.totals.veto_crossing == 0) {
       r.pass = false;
       r.why = "the model saw no crossing veto";
+    }
+    if (r.pass && c.expect_budget && !r.totals.budget_hit) {
+      r.pass = false;
+      r.why = "the model's group budget did not bind";
+    }
+    if (r.pass && c.expect_late_newest && r.late_newest == 0) {
+      r.pass = false;
+      r.why = "set k was never late";
+    }
+    if (r.pass && c.expect_early_load && r.early_loads == 0) {
+      r.pass = false;
+      r.why = "no column load came before its period start";
     }
     if (r.pass && c.expect_flags && r.flagged_rows == 0) {
       r.pass = false;
@@ -834,6 +1087,8 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(r.flips), static_cast<int>(r.flagged_rows), r.totals.veto_frozen,
                 r.totals.veto_crossing, r.totals.veto_status, r.totals.groups_issued, 100.0 * gated, r.near_peak,
                 r.arriving_peak, r.latest_issue);
+    if (c.flush_block >= 0 || c.reset_block >= 0)
+      std::printf("      %d flips of decodes in flight went to flushed blocks\n", r.late_flips);
     if (!r.pass) std::printf("      %s\n", r.why.c_str());
     (r.pass ? passed : failed)++;
   }
