@@ -5,7 +5,8 @@ The architecture was reviewed twice before design work, each time by
 reviewers who had only the requirements and the plan and who worked concrete
 cases through it. The table keeps every fault that held for the plan, what
 was changed, and the test or run that covers it. "None yet" means that no
-committed test shows the case today.
+committed test shows the case today. Test names are those of
+``make test`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -22,104 +23,104 @@ committed test shows the case today.
      - high
      - Timed departure at arrival + *L*. Freezing is decided at period
        starts from the departure times.
-     - none yet
+     - ``latency_full``, ``latency_periodic``, ``latency_random`` and ``latency_line_stop`` in ``make test``
    * - 2
      - Flagging a whole block from its column set marked about one block in
        six with no residual error.
      - high
      - Rows are flagged only from the row set, which is final at freeze.
-     - none yet
+     - ``stall_pattern`` and the flag check of every loopback test in ``make test``, which fails a flagged word with no residual error in its row
    * - 3
      - A decode with one flip in the frozen block and one in the live block
        cleared the syndrome but wrote only one bit.
      - medium-high
      - A decode with any flip in a frozen block is vetoed whole.
-     - none yet
+     - Core bench case "decode with flips in a frozen and a live block" (``make test-core``)
    * - 4
      - After skipped groups, a set was read before the crossing updates of
        the previous set had landed, and so were its skip flags.
      - high
      - A set is issued only when no update to it is pending, and every pass
        boundary drains. The newest set also waits for its last parity.
-     - none yet
+     - Core bench case "skipped d=3, last group of d=0 into an early group of d=1" (``make test-core``)
    * - 5
      - The passes register taken at a frame boundary cut a pass depending on
        stalls that the model cannot see.
      - medium
      - PASSES is taken at a period start.
-     - none yet
+     - ``passes_write`` in ``make test``
    * - 6
      - The first pass over the newest set at the operating point makes about
        600 flips in 32 cycles, which short flip queues turned into an
        overrun.
      - high
      - Deep per-macro flip queues, decoupled from issue.
-     - none yet
+     - Core bench cases at BER 4.5e-3 with peak queue depths (``make test-core``). The top-level ``loop_ber4.5e-3_*`` tests still overrun, see the known issues.
    * - 7
      - A transmit mode write late in a multiframe was applied while the far
        end followed the old announcement.
      - high
      - Two-stage shadow: announced for a whole multiframe, applied at the
        next.
-     - none yet
+     - ``mode_switch_start``, ``mode_switch_middle`` and ``mode_switch_last`` in ``make test-top-long`` (not in CI)
    * - 8
      - A 1,000-bit burst sent hundreds of flips to a few half-words and
        hundreds of crossing updates to three entries.
      - high
      - Write-combining in the flip queues and XOR merging of crossing
        updates.
-     - none yet
+     - ``burst_1000`` and ``burst_1000_parity`` in ``make test``. ``burst_1000`` is a known issue.
    * - 9
      - Three passes left payload errors at the operating point.
      - high
      - Four passes by default, the crossing veto and a per-period group
        budget that the model applies too.
-     - none yet
+     - ``make model-ber`` (model only, three seeds of 1.008e8 bits). The RTL run at the target is a known issue.
    * - 10
      - Limits were set against 508 cycles, but a period can be 504.
      - medium
      - Every schedule limit uses 504.
-     - none yet
+     - ``loop_ber4.5e-3_full`` runs 72 frames so that a 504-cycle period occurs (a known issue)
    * - 11
      - Nine crossing updates a cycle to random lanes stalled a queue that
        took one a cycle.
      - medium
      - Lane queues take four a cycle.
-     - none yet
+     - Core bench case "four updates a cycle into one lane" (``make test-core``)
    * - 12
      - A component that miscorrected to zero made every crossing decode that
        would undo it a vetoed decode, so its errors became permanent.
      - high
      - The crossing veto applies only in the first ``VETO_PASSES`` passes of
        a period, so the later passes can undo a miscorrection.
-     - none yet
+     - ``make model-ber`` over every ``VETO_PASSES`` value, and the model's crossing-veto self-tests (``make test-model``)
    * - 13
      - Fill words sent on a client underrun were delivered to the far client
        as data.
      - high
      - Each frame carries its payload count and the deframer drops the fill.
-     - none yet
+     - ``tx_underrun`` and every loopback test in ``make test`` (the client sees only the first *N* words of a frame)
    * - 14
      - A far-end restart whose new frame start fell on the old position kept
        the old block count, and decoding failed until a software reset.
      - high
      - Multiframe lock is lost after five mismatches, which flushes the
        window.
-     - none yet
+     - ``mf_jump`` in ``make test``, a known issue (the unprotected flag differs)
    * - 15
      - At a gapped line rate, a third of a block left before the period start
        at which its row flags were taken.
      - high
      - The row flags are final after the last period that decodes the block
        and are delivered by the departure of its first word.
-     - none yet
+     - none yet (the gapped latency tests do not check flags of words that leave before the freeze)
    * - 16
      - The overrun cut-off at T_SCHED minus the pipeline left queued flips to
        land after the block had started to leave.
      - high
      - Issue stops at T_ISSUE = 432, which leaves 64 cycles for the pipeline
        and the flip queues before T_SCHED.
-     - none yet
+     - Core bench case "directed overrun" (``make test-core``), which checks that every flip lands by T_SCHED
 
 Not adopted: growing the window by a block. Six blocks need about 3,049
 words of departure lag, which is past both the latency budget and the

@@ -290,6 +290,16 @@ module dsn_bch_decoder #(
   logic assert_explained;
   logic assert_refused;
 
+  logic [LATENCY-1:0] assert_valid_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_valid_history <= '0;
+    end else begin
+      assert_valid_history <= {assert_valid_history[LATENCY-2:0], req_i.valid};
+    end
+  end
+
   always_ff @(posedge clk) begin
     assert_tag_history[0]   <= req_i.tag;
     assert_state_history[0] <= {req_i.syndrome[SYN_W-1:0], req_i.parity};
@@ -311,11 +321,11 @@ module dsn_bch_decoder #(
   default clocking @(posedge clk);
   endclocking
 
+  // A response comes exactly LATENCY cycles after each request and at no other time.
+  // The history is cleared by reset itself, because the gated clock may not tick while
+  // reset is low and a sequence started before reset would otherwise outlive it.
   latency_a :
-  assert property (disable iff (!rst_n) req_i.valid |-> ##LATENCY resp_o.valid);
-
-  no_extra_response_a :
-  assert property (disable iff (!rst_n) resp_o.valid |-> $past(req_i.valid, LATENCY));
+  assert property (disable iff (!rst_n) resp_o.valid == assert_valid_history[LATENCY-1]);
 
   tag_a :
   assert property (disable iff (!rst_n)
