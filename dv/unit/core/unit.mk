@@ -35,7 +35,7 @@ CORE_TB_CPP := $(CORE_UNIT_DIR)/core_tb.cpp $(CORE_MODEL_CPP)
 CORE_TB_DEPS := $(CORE_TB_CPP) $(CORE_UNIT_DIR)/core_store_access.h dv/model/dsn_model.h \
 	$(CORE_UNIT_DIR)/unit.mk
 
-CORE_VERILATOR_FLAGS := --cc --exe --build -j 2 --assert \
+CORE_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O2 -CFLAGS -std=c++17 \
