@@ -3,6 +3,8 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -14,7 +16,31 @@ namespace {
 
 void usage() {
   std::printf("usage: Vdsn_fec [--ci] [--long] [--list] [--seed N] [--scale X] [--coverage-dir DIR]\n"
-              "                [--assertions-off] [--d-rx N] [test ...] [+verilator+...]\n");
+              "                [--known FILE] [--assertions-off] [--d-rx N] [test ...] [+verilator+...]\n");
+}
+
+// Known-issue list: one test a line, its name then the reason, # starts a comment
+bool read_known(const std::string& path, std::map<std::string, std::string>& known) {
+  std::ifstream in(path);
+  if (!in) return false;
+  std::string line;
+  while (std::getline(in, line)) {
+    const size_t hash = line.find('#');
+    if (hash != std::string::npos) line.erase(hash);
+    const size_t first = line.find_first_not_of(" \t");
+    if (first == std::string::npos) continue;
+    const size_t end = line.find_first_of(" \t", first);
+    const std::string name = line.substr(first, end - first);
+    std::string reason;
+    if (end != std::string::npos) {
+      const size_t text = line.find_first_not_of(" \t", end);
+      if (text != std::string::npos) reason = line.substr(text);
+    }
+    while (!reason.empty() && (reason.back() == ' ' || reason.back() == '\t' || reason.back() == '\r'))
+      reason.pop_back();
+    known[name] = reason.empty() ? "no reason given" : reason;
+  }
+  return true;
 }
 
 }  // namespace
@@ -27,6 +53,7 @@ int main(int argc, char** argv) {
   bool ci = false;
   bool long_set = false;
   bool list = false;
+  std::string known_path;
   for (int i = 1; i < argc; ++i) {
     const std::string arg = argv[i];
     if (arg == "--ci") {
@@ -39,6 +66,8 @@ int main(int argc, char** argv) {
       options.seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (arg == "--d-rx" && i + 1 < argc) {
       options.d_rx_override = std::atoi(argv[++i]);
+    } else if (arg == "--known" && i + 1 < argc) {
+      known_path = argv[++i];
     } else if (arg == "--assertions-off") {
       options.assertions = false;
     } else if (arg == "--coverage-dir" && i + 1 < argc) {
@@ -72,6 +101,20 @@ int main(int argc, char** argv) {
       return 2;
     }
   }
+  std::map<std::string, std::string> known;
+  if (!known_path.empty() && !read_known(known_path, known)) {
+    std::printf("cannot read the known-issue list %s\n", known_path.c_str());
+    return 2;
+  }
+  for (const auto& entry : known) {
+    bool exists = false;
+    for (const TestCase& test : test_cases()) exists |= entry.first == test.name;
+    if (!exists) {
+      std::printf("known-issue list names unknown test %s\n", entry.first.c_str());
+      return 2;
+    }
+  }
+
   if (!options.assertions) std::printf("note: design assertions are off, for triage only\n");
   if (options.d_rx_override >= 0)
     std::printf("note: D_RX %d used in place of BUILD.D_RX, for triage only\n", options.d_rx_override);
@@ -83,6 +126,8 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   int skipped = 0;
+  int known_failed = 0;
+  std::vector<std::string> fixed;
   for (const TestCase* test : selected) {
     Result result(test->name);
     std::printf("RUN  %s\n", test->name);
@@ -100,11 +145,17 @@ int main(int argc, char** argv) {
       result.fail("exception: %s", e.what());
     }
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    const auto listed = known.find(test->name);
     if (skip) {
       ++skipped;
     } else if (result.failures() == 0) {
       ++passed;
       std::printf("PASS %s (%.1f s)\n", test->name, seconds);
+      if (listed != known.end()) fixed.push_back(test->name);
+    } else if (listed != known.end()) {
+      ++known_failed;
+      std::printf("FAIL %s: %d failures (%.1f s)\n", test->name, result.failures(), seconds);
+      std::printf("KNOWN %s: %s\n", test->name, listed->second.c_str());
     } else {
       ++failed;
       std::printf("FAIL %s: %d failures (%.1f s)\n", test->name, result.failures(), seconds);
@@ -112,6 +163,8 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
   }
   if (skipped) std::printf("%d skipped\n", skipped);
+  for (const std::string& name : fixed) std::printf("FIXED %s: remove it from the known-issue list\n", name.c_str());
+  if (!known_path.empty()) std::printf("%d known issues failed as listed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

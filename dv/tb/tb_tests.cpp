@@ -57,6 +57,33 @@ void stop_tx_at_frame_boundary(Bench& b) {
   b.tx_ready = Pattern::never();
 }
 
+// Bounds on TX_FILL for a transmitter that has had no client data since reset, so every
+// payload word is fill. The framer may have placed any word up to 32 ahead of those the
+// DSP took, and a payload word that straddles line words may be counted at either end.
+struct FillBounds {
+  uint64_t low = 0;
+  uint64_t high = 0;
+};
+
+FillBounds fill_bounds_no_client(uint64_t taken) {
+  auto line_word = [](int payload_byte) {
+    const int row = payload_byte / (dsn::kInfoBytes - dsn::kOhBytes);
+    const int column = dsn::kOhBytes + payload_byte % (dsn::kInfoBytes - dsn::kOhBytes);
+    return static_cast<uint64_t>((row * dsn::kRowBytes + column) / dsn::kWordBytes);
+  };
+  const uint64_t reach = taken + 32;
+  FillBounds bounds;
+  for (uint64_t frame = 0; frame * kFrame <= reach; ++frame) {
+    for (int word = 0; word < dsn::kPayloadWords; ++word) {
+      const uint64_t first = frame * kFrame + line_word(word * dsn::kWordBytes);
+      const uint64_t last = frame * kFrame + line_word(word * dsn::kWordBytes + dsn::kWordBytes - 1);
+      if (last < taken) ++bounds.low;
+      if (first <= reach) ++bounds.high;
+    }
+  }
+  return bounds;
+}
+
 // Acquisition transient, from the model: errors die out within 6 delivered frames up to
 // BER 1e-3 and within about 27 at 4.5e-3
 uint64_t warmup_for(double ber) { return ber > 2e-3 ? 32 : 8; }
@@ -390,9 +417,8 @@ void test_regs_reset(Result& r, const RunOptions& o) {
       {"SD_THRESHOLD", DSN_REG_SD_THRESHOLD, 1024},
       {"SD_FRAMES", DSN_REG_SD_FRAMES, 8},
       {"ERRINS", DSN_REG_ERRINS, 0},
-      {"IRQ_STATUS", DSN_REG_IRQ_STATUS, 0},
       {"IRQ_ENABLE", DSN_REG_IRQ_ENABLE, 0},
-      {"STATUS", DSN_REG_STATUS, 0},
+      {"STATUS", DSN_REG_STATUS, DSN_STATUS_LOF_MASK},
       {"CORR_ONES", DSN_REG_CORR_ONES, 0},
       {"CORR_ZEROS", DSN_REG_CORR_ZEROS, 0},
       {"UNCORR_ROWS", DSN_REG_UNCORR_ROWS, 0},
@@ -400,13 +426,26 @@ void test_regs_reset(Result& r, const RunOptions& o) {
       {"FRAME_CORR", DSN_REG_FRAME_CORR, 0},
       {"OVERRUNS", DSN_REG_OVERRUNS, 0},
       {"EARLY_DEP", DSN_REG_EARLY_DEP, 0},
-      {"TX_FILL", DSN_REG_TX_FILL, 0},
       {"OOF_EVENTS", DSN_REG_OOF_EVENTS, 0},
   };
   for (const auto& v : values) {
     const uint32_t seen = b.read(v.address);
     r.check(seen == v.value, "%s reset value 0x%08x, expected 0x%08x", v.name, seen, v.value);
   }
+
+  // The framer builds frames from reset with no client data, so fill is counted at once
+  const uint32_t irq_status = b.read(DSN_REG_IRQ_STATUS);
+  const uint32_t fill = b.read(DSN_REG_TX_FILL);
+  const FillBounds bounds = fill_bounds_no_client(b.tx.line_words());
+  r.check((irq_status & ~DSN_IRQ_TX_FILL_MASK) == 0, "IRQ_STATUS 0x%08x after reset, only bit 7 may be set",
+          irq_status);
+  r.check(fill >= bounds.low && fill <= bounds.high, "TX_FILL %u after reset, %llu to %llu expected", fill,
+          static_cast<unsigned long long>(bounds.low), static_cast<unsigned long long>(bounds.high));
+  r.check(!(irq_status & DSN_IRQ_TX_FILL_MASK) || fill > 0, "IRQ_STATUS bit 7 set but TX_FILL reads 0");
+  r.note("TX_FILL %u after reset, bounds %llu to %llu", fill, static_cast<unsigned long long>(bounds.low),
+         static_cast<unsigned long long>(bounds.high));
+  b.run(64);
+  r.check(b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_TX_FILL_MASK, "IRQ_STATUS bit 7 clear 64 cycles after reset");
   const uint32_t cycles_a = b.read(DSN_REG_CYCLES);
   const uint32_t cycles_b = b.read(DSN_REG_CYCLES);
   r.check(cycles_a > 0 && cycles_b == cycles_a + 2, "CYCLES reads %u then %u, two cycles apart", cycles_a,
@@ -534,14 +573,23 @@ void test_regs_irq_w1c(Result& r, const RunOptions& o) {
   s.model = false;
   s.tx_ready = Pattern::never();
   start(b, s);
-  r.check(b.read(DSN_REG_IRQ_STATUS) == 0, "IRQ_STATUS set before any traffic");
+
+  // The framer places fill from reset and stops 32 words ahead of the stalled DSP, so
+  // after that a clear sticks
+  b.run(64);
+  uint32_t status = b.read(DSN_REG_IRQ_STATUS);
+  r.check(status == DSN_IRQ_TX_FILL_MASK, "IRQ_STATUS 0x%03x with the line stalled, bit 7 alone expected", status);
+  b.write(DSN_REG_IRQ_STATUS, DSN_IRQ_TX_FILL_MASK);
+  b.run(16);
+  status = b.read(DSN_REG_IRQ_STATUS);
+  r.check(status == 0, "IRQ_STATUS 0x%03x after a clear with the line stalled", status);
 
   // Fill words set bit 7
   b.tx_ready = Pattern::always();
   run_frames(b, 1);
   b.tx_ready = Pattern::never();
-  b.run(16);
-  uint32_t status = b.read(DSN_REG_IRQ_STATUS);
+  b.run(64);
+  status = b.read(DSN_REG_IRQ_STATUS);
   r.check(status & DSN_IRQ_TX_FILL_MASK, "fill words sent but IRQ_STATUS is 0x%03x", status);
   r.check(!b.irq, "irq_o high with no cause enabled");
 
@@ -588,10 +636,16 @@ void test_regs_counters(Result& r, const RunOptions& o) {
   b.tx_ready = Pattern::always();
   run_frames(b, 2);
   stop_tx_at_frame_boundary(b);
-  b.run(16);
+  b.run(64);
   uint32_t fill = b.read(DSN_REG_TX_FILL);
-  r.check(fill == b.tx.fill_words() && fill > 0, "TX_FILL %u, line %llu", fill,
+  const FillBounds bounds = fill_bounds_no_client(b.tx.line_words());
+  r.check(fill >= bounds.low && fill <= bounds.high && fill >= b.tx.fill_words(),
+          "TX_FILL %u, %llu to %llu expected, %llu fill words in whole frames on the line", fill,
+          static_cast<unsigned long long>(bounds.low), static_cast<unsigned long long>(bounds.high),
           static_cast<unsigned long long>(b.tx.fill_words()));
+  r.check(b.read(DSN_REG_TX_FILL) == fill, "TX_FILL still counting with the line stalled");
+  r.note("TX_FILL %u with the line stalled, bounds %llu to %llu", fill, static_cast<unsigned long long>(bounds.low),
+         static_cast<unsigned long long>(bounds.high));
   b.write(DSN_REG_TX_FILL, 0x12345678);
   fill = b.read(DSN_REG_TX_FILL);
   r.check(fill == 0, "TX_FILL %u after a clear", fill);
