@@ -1,30 +1,33 @@
 // Flip input of the window. Two producers offer groups of 48 flips, taken in turn when both
-// are waiting. A taken group is split by macro in four lanes of 12 flips, and each cycle
-// every macro queue takes the lowest pending flip aimed at it from each lane, as far as it
-// has room. A second group waits in the input register meanwhile.
+// are waiting, into a small group FIFO so that a group is accepted every cycle while the
+// split catches up. Rows are found in a decode stage after the FIFO and banks as the group
+// enters the split, where every macro with room takes the lowest pending flip aimed at it
+// from each of 16 lanes in one cycle. Lane l holds flips l, l + 16 and l + 32, so the flips
+// of one component or one corrected byte fall in different lanes.
 module dsn_window_flip_in
   import dsn_fec_pkg::*;
 #(
     parameter type flip_t = dsn_fec_pkg::flip_t,
     parameter int unsigned MACROS = 2 * WIN_BANKS,
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 16,
+    parameter int unsigned GROUPS = 4
 ) (
-    input  logic                                                              clk,
+    input  logic                                                    clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                                                              rst_n,
+    input  logic                                                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  flip_t [FLIP_GROUP-1:0]                                            sc_flip_i,
-    input  logic                                                              sc_valid_i,
-    output logic                                                              sc_ready_o,
-    input  flip_t [FLIP_GROUP-1:0]                                            rs_flip_i,
-    input  logic                                                              rs_valid_i,
-    output logic                                                              rs_ready_o,
-    output logic  [    MACROS-1:0][          LANES-1:0]                       push_o,
-    output logic  [    MACROS-1:0][          LANES-1:0][$clog2(WIN_ROWS)-1:0] push_row_o,
-    output logic  [    MACROS-1:0][          LANES-1:0][      WORD_BIT_W-2:0] push_bit_o,
-    input  logic  [    MACROS-1:0][$clog2(LANES+1)-1:0]                       space_i,
-    output logic                                                              idle_o
+    input  flip_t [FLIP_GROUP-1:0]                                  sc_flip_i,
+    input  logic                                                    sc_valid_i,
+    output logic                                                    sc_ready_o,
+    input  flip_t [FLIP_GROUP-1:0]                                  rs_flip_i,
+    input  logic                                                    rs_valid_i,
+    output logic                                                    rs_ready_o,
+    output logic  [    MACROS-1:0][LANES-1:0]                       push_o,
+    output logic  [    MACROS-1:0][LANES-1:0][$clog2(WIN_ROWS)-1:0] push_row_o,
+    output logic  [    MACROS-1:0][LANES-1:0][      WORD_BIT_W-2:0] push_bit_o,
+    input  logic  [    MACROS-1:0]                                  room_i,
+    output logic                                                    idle_o
 );
 
   localparam int unsigned ROW_W = $clog2(WIN_ROWS);
@@ -35,76 +38,116 @@ module dsn_window_flip_in
   localparam logic [PRODUCT_W-1:0] ROW_FACTOR = PRODUCT_W'(3277);
   localparam int unsigned ROW_SHIFT = 15;
   localparam int unsigned LANE_FLIPS = FLIP_GROUP / LANES;
-  localparam int unsigned SPACE_W = $clog2(LANES + 1);
+  localparam int unsigned GROUP_PTR_W = $clog2(GROUPS);
+  localparam int unsigned GROUP_COUNT_W = GROUP_PTR_W + 1;
 
   // Arbitration
-  logic  [FLIP_GROUP-1:0] input_valid;
-  flip_t [FLIP_GROUP-1:0] input_flip;
-  logic                   prefer_rs;
-  logic                   grant_rs;
-  logic                   pass_on;
-  logic                   split_free;
-
-  logic                   running;
-  logic                   input_full;
-  logic                   accept;
-
-  assign accept = (sc_valid_i && sc_ready_o) || (rs_valid_i && rs_ready_o);
+  logic prefer_rs;
+  logic grant_rs;
+  logic accept;
+  logic running;
+  logic fifo_full;
 
   assign grant_rs = rs_valid_i && (!sc_valid_i || prefer_rs);
-  // Ready comes straight from flops, so a group is taken only into an empty input register
-  assign sc_ready_o = running && !input_full && !grant_rs;
-  assign rs_ready_o = running && !input_full && grant_rs;
+  // Ready comes straight from flops
+  assign sc_ready_o = running && !fifo_full && !grant_rs;
+  assign rs_ready_o = running && !fifo_full && grant_rs;
+  assign accept = (sc_valid_i && sc_ready_o) || (rs_valid_i && rs_ready_o);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running <= 1'b0;
+      running   <= 1'b0;
+      prefer_rs <= 1'b0;
     end else begin
       running <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_rs   <= 1'b0;
-      input_valid <= '0;
-      input_full  <= 1'b0;
-    end else begin
       if (sc_valid_i && rs_valid_i && accept) begin
         prefer_rs <= !grant_rs;
       end
+    end
+  end
+
+  // Group FIFO
+  flip_t [       GROUPS-1:0][FLIP_GROUP-1:0] fifo;
+  logic  [  GROUP_PTR_W-1:0]                 fifo_head;
+  logic  [  GROUP_PTR_W-1:0]                 fifo_tail;
+  logic  [GROUP_COUNT_W-1:0]                 fifo_used;
+  logic                                      fifo_pop;
+  logic                                      fifo_ready;
+  flip_t [   FLIP_GROUP-1:0]                 head_flip;
+
+  assign fifo_ready = fifo_used != '0;
+  assign head_flip  = fifo[fifo_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_head <= '0;
+      fifo_tail <= '0;
+      fifo_used <= '0;
+      fifo_full <= 1'b0;
+    end else begin
       if (accept) begin
-        input_full <= 1'b1;
-        for (int i = 0; i < FLIP_GROUP; i++) begin
-          input_valid[i] <= grant_rs ? rs_flip_i[i].valid : sc_flip_i[i].valid;
-        end
-      end else if (pass_on || !(|input_valid)) begin
-        input_full  <= 1'b0;
-        input_valid <= '0;
+        fifo_tail <= fifo_tail + 1'b1;
       end
+      if (fifo_pop) begin
+        fifo_head <= fifo_head + 1'b1;
+      end
+      fifo_used <= fifo_used + GROUP_COUNT_W'(accept) - GROUP_COUNT_W'(fifo_pop);
+      fifo_full <= fifo_used + GROUP_COUNT_W'(accept) - GROUP_COUNT_W'(fifo_pop)
+          == GROUP_COUNT_W'(GROUPS);
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      input_flip <= grant_rs ? rs_flip_i : sc_flip_i;
+      fifo[fifo_tail] <= grant_rs ? rs_flip_i : sc_flip_i;
     end
   end
 
-  // Bank, row and half of each flip
-  logic [FLIP_GROUP-1:0][MACROS-1:0] input_target;
-  logic [FLIP_GROUP-1:0][ ROW_W-1:0] input_row;
-  logic [FLIP_GROUP-1:0][BANK_W-1:0] input_bank;
+  // Row of each flip at the FIFO head
+  logic [FLIP_GROUP-1:0][ROW_W-1:0] head_row;
 
   always_comb begin
     for (int i = 0; i < FLIP_GROUP; i++) begin
-      logic [ PRODUCT_W-1:0] product;
-      logic [WIN_ADDR_W-1:0] quotient;
-      product = PRODUCT_W'(input_flip[i].addr) * ROW_FACTOR;
-      quotient = WIN_ADDR_W'(product >> ROW_SHIFT);
-      input_row[i] = ROW_W'(quotient);
-      input_bank[i] = BANK_W'(input_flip[i].addr - (quotient << 3) - (quotient << 1));
-      input_target[i] = MACROS'(1) << {input_bank[i], input_flip[i].bit_index[WORD_BIT_W-1]};
+      logic [PRODUCT_W-1:0] product;
+      product = PRODUCT_W'(head_flip[i].addr) * ROW_FACTOR;
+      head_row[i] = ROW_W'(product >> ROW_SHIFT);
+    end
+  end
+
+  // Decode stage
+  logic                               decode_valid;
+  flip_t [FLIP_GROUP-1:0]             decode_flip;
+  logic  [FLIP_GROUP-1:0][ ROW_W-1:0] decode_row;
+  logic  [FLIP_GROUP-1:0][BANK_W-1:0] decode_bank;
+  logic  [FLIP_GROUP-1:0][MACROS-1:0] decode_target;
+  logic                               split_load;
+
+  assign fifo_pop = fifo_ready && (!decode_valid || split_load);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_valid <= 1'b0;
+    end else if (fifo_pop) begin
+      decode_valid <= 1'b1;
+    end else if (split_load) begin
+      decode_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      decode_flip <= head_flip;
+      decode_row  <= head_row;
+    end
+  end
+
+  // Bank = addr - 10 row, only the low bits are needed
+  always_comb begin
+    for (int i = 0; i < FLIP_GROUP; i++) begin
+      logic [WIN_ADDR_W-1:0] tens;
+      tens = (WIN_ADDR_W'(decode_row[i]) << 3) + (WIN_ADDR_W'(decode_row[i]) << 1);
+      decode_bank[i] = BANK_W'(decode_flip[i].addr - tens);
+      decode_target[i] = MACROS'(1) << {decode_bank[i], decode_flip[i].bit_index[WORD_BIT_W-1]};
     end
   end
 
@@ -114,58 +157,58 @@ module dsn_window_flip_in
   logic [FLIP_GROUP-1:0][     ROW_W-1:0] row;
   logic [FLIP_GROUP-1:0][HALF_BIT_W-1:0] bit_index;
   logic [FLIP_GROUP-1:0]                 taken;
+  logic                                  split_free;
 
   always_comb begin
     taken = '0;
     for (int m = 0; m < MACROS; m++) begin
-      logic [SPACE_W-1:0] granted;
-      granted = '0;
       for (int lane = 0; lane < int'(LANES); lane++) begin
         logic [LANE_FLIPS-1:0] aimed;
         logic [LANE_FLIPS-1:0] pick;
         for (int i = 0; i < int'(LANE_FLIPS); i++) begin
-          aimed[i] = pending[lane*LANE_FLIPS+i] && target[lane*LANE_FLIPS+i][m];
+          aimed[i] = pending[i*LANES+lane] && target[i*LANES+lane][m];
         end
         pick = aimed & (~aimed + 1'b1);
-        push_o[m][lane] = (|aimed) && granted < space_i[m];
-        granted = granted + SPACE_W'(push_o[m][lane]);
+        push_o[m][lane] = (|aimed) && room_i[m];
         push_row_o[m][lane] = '0;
         push_bit_o[m][lane] = '0;
         for (int i = 0; i < int'(LANE_FLIPS); i++) begin
-          push_row_o[m][lane] |= pick[i] ? row[lane*LANE_FLIPS+i] : '0;
-          push_bit_o[m][lane] |= pick[i] ? bit_index[lane*LANE_FLIPS+i] : '0;
-        end
-        if (push_o[m][lane]) begin
-          taken[lane*LANE_FLIPS+:LANE_FLIPS] |= pick;
+          push_row_o[m][lane] |= pick[i] ? row[i*LANES+lane] : '0;
+          push_bit_o[m][lane] |= pick[i] ? bit_index[i*LANES+lane] : '0;
+          if (push_o[m][lane] && pick[i]) begin
+            taken[i*LANES+lane] = 1'b1;
+          end
         end
       end
     end
   end
 
   assign split_free = (pending & ~taken) == '0;
-  assign pass_on = (|input_valid) && split_free;
+  assign split_load = decode_valid && split_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= '0;
-    end else if (pass_on) begin
-      pending <= input_valid;
+    end else if (split_load) begin
+      for (int i = 0; i < FLIP_GROUP; i++) begin
+        pending[i] <= decode_flip[i].valid;
+      end
     end else begin
       pending <= pending & ~taken;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pass_on) begin
-      target <= input_target;
-      row    <= input_row;
+    if (split_load) begin
+      target <= decode_target;
+      row    <= decode_row;
       for (int i = 0; i < FLIP_GROUP; i++) begin
-        bit_index[i] <= input_flip[i].bit_index[HALF_BIT_W-1:0];
+        bit_index[i] <= decode_flip[i].bit_index[HALF_BIT_W-1:0];
       end
     end
   end
 
-  assign idle_o = !input_full && !(|pending);
+  assign idle_o = !fifo_ready && !decode_valid && !(|pending);
 
 `ifndef SYNTHESIS
   a_sc_held :
@@ -177,20 +220,28 @@ module dsn_window_flip_in
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(sc_ready_o && rs_ready_o));
 
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fifo_used) <= GROUPS && fifo_full == (32'(fifo_used) == GROUPS));
+
+  for (genvar m = 0; m < MACROS; m++) begin : g_room_check
+    a_no_push_without_room :
+    assert property (@(posedge clk) disable iff (!rst_n) !room_i[m] |-> push_o[m] == '0);
+  end
+
   initial begin
     assert (FLIP_GROUP % LANES == 0)
     else $error("flip lanes must divide the group");
+    assert (GROUPS == (1 << GROUP_PTR_W))
+    else $error("group FIFO depth must be a power of two");
   end
 
   a_address_range :
-  assert property (@(posedge clk) disable iff (!rst_n) (|input_valid) |-> input_flip_in_range(
-      input_valid, input_flip
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_ready |-> flips_in_range(head_flip));
 
-  function automatic logic input_flip_in_range(logic [FLIP_GROUP-1:0] valid,
-                                               flip_t [FLIP_GROUP-1:0] flips);
+  function automatic logic flips_in_range(flip_t [FLIP_GROUP-1:0] flips);
     for (int i = 0; i < FLIP_GROUP; i++) begin
-      if (valid[i] && 32'(flips[i].addr) >= WIN_WORDS) begin
+      if (flips[i].valid && 32'(flips[i].addr) >= WIN_WORDS) begin
         return 1'b0;
       end
     end
@@ -198,18 +249,18 @@ module dsn_window_flip_in
   endfunction
 
   a_split_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) (|input_valid) |-> split_matches(
-      input_valid, input_flip, input_row, input_bank
+  assert property (@(posedge clk) disable iff (!rst_n) decode_valid |-> split_matches(
+      decode_flip, decode_row, decode_bank
   ));
 
-  function automatic logic split_matches(
-      logic [FLIP_GROUP-1:0] valid, flip_t [FLIP_GROUP-1:0] flips,
-      logic [FLIP_GROUP-1:0][ROW_W-1:0] rows, logic [FLIP_GROUP-1:0][BANK_W-1:0] banks);
+  function automatic logic split_matches(flip_t [FLIP_GROUP-1:0] flips,
+                                         logic [FLIP_GROUP-1:0][ROW_W-1:0] rows,
+                                         logic [FLIP_GROUP-1:0][BANK_W-1:0] banks);
     for (int i = 0; i < FLIP_GROUP; i++) begin
-      if (valid[i] && 32'(flips[i].addr) != 32'(rows[i]) * WIN_BANKS + 32'(banks[i])) begin
+      if (flips[i].valid && 32'(flips[i].addr) != 32'(rows[i]) * WIN_BANKS + 32'(banks[i])) begin
         return 1'b0;
       end
-      if (valid[i] && 32'(banks[i]) >= WIN_BANKS) begin
+      if (flips[i].valid && 32'(banks[i]) >= WIN_BANKS) begin
         return 1'b0;
       end
     end

@@ -41,8 +41,10 @@ module dsn_window_memory
   localparam int unsigned ROW_W = $clog2(WIN_ROWS);
   localparam int unsigned BANK_W = $clog2(WIN_BANKS);
   localparam int unsigned META_W = 32;
-  localparam int unsigned FLIP_QUEUE_DEPTH = 32;
-  localparam int unsigned FLIP_LANES = 4;
+  localparam int unsigned FLIP_QUEUE_DEPTH = 64;
+  localparam int unsigned FLIP_LANES = 16;
+  localparam int unsigned FLIP_POPS = 4;
+  localparam int unsigned FLIP_GROUPS = 4;
   // Departure read to dep_o: one cycle in the macro, one in the output register
   localparam int unsigned READ_LEAD = 2;
   localparam int unsigned MACRO_COUNT_W = $clog2(HALF_W) + 1;
@@ -173,16 +175,17 @@ module dsn_window_memory
   end
 
   // Flips
-  logic [MACROS-1:0][          FLIP_LANES-1:0]                  push;
-  logic [MACROS-1:0][          FLIP_LANES-1:0][      ROW_W-1:0] push_row;
-  logic [MACROS-1:0][          FLIP_LANES-1:0][HALF_W_BITS-1:0] push_bit;
-  logic [MACROS-1:0][$clog2(FLIP_LANES+1)-1:0]                  queue_space;
-  logic                                                         input_idle;
+  logic [MACROS-1:0][FLIP_LANES-1:0]                  push;
+  logic [MACROS-1:0][FLIP_LANES-1:0][      ROW_W-1:0] push_row;
+  logic [MACROS-1:0][FLIP_LANES-1:0][HALF_W_BITS-1:0] push_bit;
+  logic [MACROS-1:0]                                  queue_room;
+  logic                                               input_idle;
 
   dsn_window_flip_in #(
       .flip_t(flip_t),
       .MACROS(MACROS),
-      .LANES (FLIP_LANES)
+      .LANES (FLIP_LANES),
+      .GROUPS(FLIP_GROUPS)
   ) u_flip_in (
       .clk(clk),
       .rst_n(rst_n),
@@ -195,7 +198,7 @@ module dsn_window_memory
       .push_o(push),
       .push_row_o(push_row),
       .push_bit_o(push_bit),
-      .space_i(queue_space),
+      .room_i(queue_room),
       .idle_o(input_idle)
   );
 
@@ -271,6 +274,7 @@ module dsn_window_memory
       dsn_window_rmw #(
           .DEPTH (FLIP_QUEUE_DEPTH),
           .PUSHES(FLIP_LANES),
+          .POPS  (FLIP_POPS),
           .ROWS  (WIN_ROWS),
           .WIDTH (HALF_W)
       ) u_rmw (
@@ -279,7 +283,7 @@ module dsn_window_memory
           .push_i(push[M]),
           .push_row_i(push_row[M]),
           .push_bit_i(push_bit[M]),
-          .space_o(queue_space[M]),
+          .room_o(queue_room[M]),
           .free_i(macro_free[M]),
           .ce_o(rmw_ce[M]),
           .we_o(rmw_we[M]),

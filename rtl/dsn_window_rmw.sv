@@ -1,37 +1,38 @@
 // Data flips of one window macro. Flips wait in a queue, consecutive flips to one macro row
-// are combined into an XOR mask, and each mask is applied by a read and a write in cycles
-// where the arrival write and the departure read leave the macro free. One read-modify-write
-// is in flight at a time.
+// are combined into an XOR mask (up to four taken from the queue a cycle), and each mask is
+// applied by a read and a write in cycles where the arrival write and the departure read
+// leave the macro free. One read-modify-write is in flight at a time.
 module dsn_window_rmw #(
-    parameter int unsigned DEPTH  = 32,
-    parameter int unsigned PUSHES = 4,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned PUSHES = 16,
+    parameter int unsigned POPS   = 4,
     parameter int unsigned ROWS   = 256,
     parameter int unsigned WIDTH  = 256
 ) (
-    input  logic                                           clk,
+    input  logic                                       clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                                           rst_n,
+    input  logic                                       rst_n,
     // verilator lint_on SYNCASYNCNET
     // queue input
-    input  logic [          PUSHES-1:0]                    push_i,
-    input  logic [          PUSHES-1:0][ $clog2(ROWS)-1:0] push_row_i,
-    input  logic [          PUSHES-1:0][$clog2(WIDTH)-1:0] push_bit_i,
-    output logic [$clog2(PUSHES+1)-1:0]                    space_o,
+    input  logic [      PUSHES-1:0]                    push_i,
+    input  logic [      PUSHES-1:0][ $clog2(ROWS)-1:0] push_row_i,
+    input  logic [      PUSHES-1:0][$clog2(WIDTH)-1:0] push_bit_i,
+    output logic                                       room_o,
     // macro port, used only when free_i
-    input  logic                                           free_i,
-    output logic                                           ce_o,
-    output logic                                           we_o,
-    output logic [    $clog2(ROWS)-1:0]                    addr_o,
-    output logic [           WIDTH-1:0]                    wdata_o,
-    input  logic [           WIDTH-1:0]                    rdata_i,
+    input  logic                                       free_i,
+    output logic                                       ce_o,
+    output logic                                       we_o,
+    output logic [$clog2(ROWS)-1:0]                    addr_o,
+    output logic [       WIDTH-1:0]                    wdata_o,
+    input  logic [       WIDTH-1:0]                    rdata_i,
     // committed flips by old value
-    output logic [     $clog2(WIDTH):0]                    ones_o,
-    output logic [     $clog2(WIDTH):0]                    zeros_o,
-    output logic                                           idle_o,
+    output logic [ $clog2(WIDTH):0]                    ones_o,
+    output logic [ $clog2(WIDTH):0]                    zeros_o,
+    output logic                                       idle_o,
     // another access to a row of this macro, for the hazard checks
-    input  logic                                           access_i,
-    input  logic [    $clog2(ROWS)-1:0]                    access_row_i
+    input  logic                                       access_i,
+    input  logic [$clog2(ROWS)-1:0]                    access_row_i
 );
 
   localparam int unsigned ROW_W = $clog2(ROWS);
@@ -41,7 +42,6 @@ module dsn_window_rmw #(
   localparam int unsigned LANE_BITS = 8;
   localparam int unsigned LANES = WIDTH / LANE_BITS;
   localparam int unsigned LANE_COUNT_W = $clog2(LANE_BITS + 1);
-  localparam int unsigned SPACE_W = $clog2(PUSHES + 1);
 
   typedef enum logic [1:0] {
     RMW_IDLE,
@@ -55,18 +55,24 @@ module dsn_window_rmw #(
   } entry_t;
 
   // Queue
-  entry_t             queue        [DEPTH];
+  entry_t             queue       [DEPTH];
   logic   [PTR_W-1:0] head;
   logic   [PTR_W-1:0] tail;
   logic   [  PTR_W:0] used;
-  logic               pop;
-  entry_t             front;
-  logic   [  PTR_W:0] free_entries;
+  logic   [  PTR_W:0] pops;
+  entry_t [ POPS-1:0] front;
+  logic   [ POPS-1:0] front_valid;
   logic   [  PTR_W:0] pushes;
 
-  assign front = queue[head];
-  assign free_entries = (PTR_W + 1)'(DEPTH) - used;
-  assign space_o = (free_entries > (PTR_W + 1)'(PUSHES)) ? SPACE_W'(PUSHES) : SPACE_W'(free_entries);
+  always_comb begin
+    for (int k = 0; k < int'(POPS); k++) begin
+      front[k]       = queue[head+PTR_W'(k)];
+      front_valid[k] = used > (PTR_W + 1)'(k);
+    end
+  end
+
+  // A macro takes pushes only with room for a whole lane set, so the split needs no count
+  assign room_o = used <= (PTR_W + 1)'(DEPTH - PUSHES);
   assign pushes = (PTR_W + 1)'($countones(push_i));
 
   // Pushes land in lane order behind the tail
@@ -86,77 +92,85 @@ module dsn_window_rmw #(
       used <= '0;
     end else begin
       tail <= tail + PTR_W'(pushes);
-      if (pop) begin
-        head <= head + 1'b1;
-      end
-      used <= used + pushes - (PTR_W + 1)'(pop);
+      head <= head + PTR_W'(pops);
+      used <= used + pushes - pops;
     end
   end
 
   // Combining
-  logic               gather_valid;
-  logic [  ROW_W-1:0] gather_row;
-  logic [  WIDTH-1:0] gather_mask;
-  logic [COUNT_W-1:0] gather_count;
-  logic               queue_ready;
-  logic               same_row;
-  logic               issue;
+  logic             gather_valid;
+  logic [ROW_W-1:0] gather_row;
+  logic [WIDTH-1:0] gather_mask;
+  logic             queue_ready;
+  logic             same_row;
+  logic             issue;
+  logic             keep;
+  logic [ROW_W-1:0] base_row;
+  logic [ POPS-1:0] run;
+  logic [WIDTH-1:0] run_mask;
 
   assign queue_ready = used != '0;
-  assign same_row = gather_valid && queue_ready && front.row == gather_row;
+  assign same_row = gather_valid && queue_ready && front[0].row == gather_row;
 
   // In-flight access
-  rmw_state_e               state;
-  logic       [  ROW_W-1:0] flight_row;
-  logic       [  WIDTH-1:0] flight_mask;
-  logic       [COUNT_W-1:0] flight_count;
-  logic       [  WIDTH-1:0] hold;
-  logic       [  WIDTH-1:0] modified;
+  rmw_state_e             state;
+  logic       [ROW_W-1:0] flight_row;
+  logic       [WIDTH-1:0] flight_mask;
+  logic       [WIDTH-1:0] hold;
+  logic       [WIDTH-1:0] modified;
 
   assign issue = state == RMW_IDLE && gather_valid && !same_row && free_i;
-  assign pop = queue_ready && (!gather_valid || issue || same_row);
+  assign keep = gather_valid && !issue;
+  assign base_row = keep ? gather_row : front[0].row;
   assign modified = rdata_i ^ flight_mask;
+
+  // Take the run of queue entries at the head that hit the gathered row. Both row compares
+  // are made ahead of the issue decision, which then only selects between them.
+  always_comb begin
+    logic open;
+    logic hit;
+    open     = 1'b1;
+    pops     = '0;
+    run_mask = '0;
+    for (int k = 0; k < int'(POPS); k++) begin
+      hit    = keep ? front[k].row == gather_row : front[k].row == front[0].row;
+      open   = open && front_valid[k] && hit;
+      run[k] = open;
+      pops   = pops + (PTR_W + 1)'(open);
+      if (open) begin
+        run_mask = run_mask ^ (WIDTH'(1) << front[k].bit_index);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gather_valid <= 1'b0;
       gather_row   <= '0;
-      gather_count <= '0;
-    end else if (pop) begin
+    end else if (run[0]) begin
       gather_valid <= 1'b1;
-      gather_row   <= front.row;
-      if (same_row) begin
-        gather_count <= gather_mask[front.bit_index] ? gather_count - 1'b1 : gather_count + 1'b1;
-      end else begin
-        gather_count <= COUNT_W'(1);
-      end
+      gather_row   <= base_row;
     end else if (issue) begin
       gather_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      if (same_row) begin
-        gather_mask[front.bit_index] <= !gather_mask[front.bit_index];
-      end else begin
-        gather_mask <= WIDTH'(1) << front.bit_index;
-      end
+    if (run[0]) begin
+      gather_mask <= (keep ? gather_mask : '0) ^ run_mask;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= RMW_IDLE;
-      flight_row   <= '0;
-      flight_count <= '0;
+      state      <= RMW_IDLE;
+      flight_row <= '0;
     end else begin
       case (state)
         RMW_IDLE: begin
           if (issue) begin
-            state        <= RMW_READ;
-            flight_row   <= gather_row;
-            flight_count <= gather_count;
+            state      <= RMW_READ;
+            flight_row <= gather_row;
           end
         end
         RMW_READ: begin
@@ -209,22 +223,20 @@ module dsn_window_rmw #(
   end
 
   // Old-value counts, in two steps after the read
-  logic [  LANES-1:0][LANE_COUNT_W-1:0] lane_ones;
-  logic                                 lanes_valid;
-  logic [COUNT_W-1:0]                   lanes_total;
+  logic [LANES-1:0][LANE_COUNT_W-1:0] lane_ones;
+  logic [LANES-1:0][LANE_COUNT_W-1:0] lane_zeros;
+  logic                               lanes_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lanes_valid <= 1'b0;
-      lanes_total <= '0;
       ones_o      <= '0;
       zeros_o     <= '0;
     end else begin
       lanes_valid <= state == RMW_READ;
-      lanes_total <= flight_count;
       if (lanes_valid) begin
         ones_o  <= sum_lanes(lane_ones);
-        zeros_o <= lanes_total - sum_lanes(lane_ones);
+        zeros_o <= sum_lanes(lane_zeros);
       end else begin
         ones_o  <= '0;
         zeros_o <= '0;
@@ -234,8 +246,12 @@ module dsn_window_rmw #(
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_ones[lane] <= LANE_COUNT_W'(
-          $countones(rdata_i[lane*LANE_BITS+:LANE_BITS] & flight_mask[lane*LANE_BITS+:LANE_BITS]));
+      lane_ones[lane] <= LANE_COUNT_W'($countones(
+          rdata_i[lane*LANE_BITS+:LANE_BITS] & flight_mask[lane*LANE_BITS+:LANE_BITS]
+      ));
+      lane_zeros[lane] <= LANE_COUNT_W'($countones(
+          ~rdata_i[lane*LANE_BITS+:LANE_BITS] & flight_mask[lane*LANE_BITS+:LANE_BITS]
+      ));
     end
   end
 
@@ -252,16 +268,13 @@ module dsn_window_rmw #(
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pushes <= (PTR_W + 1)'(space_o));
+  assert property (@(posedge clk) disable iff (!rst_n) pushes != '0 |-> room_o);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> used != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pops <= used);
 
-  a_count_matches_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gather_valid |-> 32'(gather_count) == $countones(
-      gather_mask
-  ));
+  a_run_is_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) (run & (run + 1'b1)) == '0);
 
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> state == RMW_IDLE);
@@ -293,6 +306,8 @@ module dsn_window_rmw #(
   initial begin
     assert (DEPTH == (1 << PTR_W))
     else $error("flip queue depth must be a power of two");
+    assert (DEPTH >= PUSHES && POPS <= DEPTH)
+    else $error("flip queue too shallow for its ports");
   end
 `endif
 
