@@ -26,7 +26,7 @@ TB_VERILATOR_FLAGS := --cc --exe --assert \
 	--top-module dsn_fec -o Vdsn_fec \
 	-CFLAGS "-O2 -std=c++17 $(TB_INCLUDES)"
 
-TB_MAKE_FLAGS := -j2 OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 ifeq ($(TB_COVERAGE),1)
 TB_VERILATOR_FLAGS += --coverage-line --coverage-user
