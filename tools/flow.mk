@@ -23,7 +23,7 @@ elab-lite:
 # Synthesis at the slow corner
 
 LAYPNR  ?= laypnr
-EQCHECK ?= eqcheck
+EQCHECK ?= equiv
 
 SYN_BUILD     := $(BUILD)/syn_flow
 SYN_FILE_LIST ?= rtl/dsn_fec_syn.f
@@ -119,11 +119,11 @@ EQ_DIR     = $(abspath $(SYN_BUILD)/eqcheck/$(PNR_UNIT))
 EQ_STAGES  = $(abspath $(SYN_BUILD)/units/$(PNR_UNIT)/stages)
 EQ_WALL    ?= 1200
 
-.PHONY: eqcheck
+.PHONY: equiv
 
-eqcheck:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, run make pnr first"; exit 1; }
-	@test -d $(EQ_STAGES) || { echo "eqcheck: no synthesis stages in $(EQ_STAGES)"; exit 1; }
+equiv:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr first"; exit 1; }
+	@test -d $(EQ_STAGES) || { echo "equiv: no synthesis stages in $(EQ_STAGES)"; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
 	SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) ref --top $(PNR_UNIT) \
