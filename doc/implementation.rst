@@ -61,7 +61,7 @@ signal nets without wires and reports worst setup and hold slack at each
 corner. After a finished layout ``make pnr`` fails on an unrouted net, a
 router DRC violation or a negative slack at either corner.
 
-``make eqcheck`` proves the routed netlist of ``PNR_UNIT`` (without fill and
+``make equiv`` proves the routed netlist of ``PNR_UNIT`` (without fill and
 tap cells) equal to its RTL, with registers free to move, and fails on any
 answer other than a proof.
 
@@ -218,7 +218,7 @@ apply to hold as well, is longer than the clock-to-output delay of a register
 there (about 37 ps). ``dsn_bch_decoder`` needed 1,577.
 
 The three routed units were proved equal to their RTL by
-``make eqcheck PNR_UNIT=NAME``.
+``make equiv PNR_UNIT=NAME``.
 
 Failing paths
 -------------
@@ -296,6 +296,6 @@ What was not run
   change 20 ps after the edge, so every input path needs a long chain of
   hold buffers. The other
   six units were not laid out.
-- ``make eqcheck`` was run on the three routed units only.
+- ``make equiv`` was run on the three routed units only.
 - The lite build was not synthesized. No gate-level simulation of a netlist
   was run.
