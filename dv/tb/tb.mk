@@ -16,7 +16,7 @@ TB_COVERAGE   ?= 0
 
 TB_MODEL_CPP := $(wildcard dv/model/dsn_*.cpp)
 TB_CHECK_CPP := $(TB_DIR)/tb_check.cpp
-TB_CPP       := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_bench.cpp $(TB_DIR)/tb_tests.cpp $(TB_CHECK_CPP)
+TB_CPP       := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_bench.cpp $(wildcard $(TB_DIR)/tb_tests*.cpp) $(TB_CHECK_CPP)
 TB_DEPS      := $(TB_CPP) $(wildcard $(TB_DIR)/*.h) dv/model/dsn_model.h $(TB_MODEL_CPP) $(TB_DIR)/tb.mk
 
 TB_INCLUDES := -I$(abspath $(TB_DIR)) -I$(abspath dv/model) -I$(abspath include)

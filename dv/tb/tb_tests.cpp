@@ -1,5 +1,6 @@
 // Top-level test cases
 #include "tb_tests.h"
+#include "tb_test_util.h"
 
 #include <cmath>
 #include <cstdio>
@@ -7,21 +8,7 @@
 
 namespace tb {
 
-namespace {
 
-constexpr uint64_t kFrame = dsn::kFrameWords;
-constexpr uint64_t kMultiframe = dsn::kFrameWords * dsn::kMfFrames;
-constexpr uint32_t kLatencyBudget = 2540 + 400;
-constexpr uint32_t kLocked = DSN_STATUS_IN_FRAME_MASK | DSN_STATUS_MF_LOCKED_MASK;
-
-struct Setup {
-  double client_rate = 1.0;
-  Pattern tx_ready = Pattern::always();
-  Pattern rx_line = Pattern::always();
-  double ber = 0;
-  int offset = 0;
-  bool model = true;
-};
 
 uint64_t frames_scaled(const RunOptions& options, uint64_t frames) {
   return static_cast<uint64_t>(std::ceil(frames * options.scale));
@@ -171,6 +158,41 @@ std::map<uint64_t, int> period_lengths(const Bench& b) {
   }
   return lengths;
 }
+
+void loop_start(Bench& b, double ber, const Pattern& line) {
+  Setup s;
+  s.ber = ber;
+  s.rx_line = line;
+  start(b, s);
+  b.rule.set_warmup_frames(warmup_for(ber));
+}
+
+void finish_loop(Result& r, Bench& b, bool require_clean) {
+  b.drain();
+  print_rx_summary(r, b);
+  check_counters(r, b);
+  r.check(b.rx.matched() > 0, "no client word compared");
+  if (require_clean) check_clean(r, b);
+}
+
+void require_rs(const Bench& b) {
+  if (!b.rs_built) throw Skip{"the RS codec is not in this build (BUILD bit 0 is 0)"};
+}
+
+// Writes TX_MODE in the middle of the frame with MFAS `frame` of the next multiframe it can
+void write_mode_at(Bench& b, int frame, uint32_t mode) {
+  b.run_until(
+      [&] {
+        const auto& log = b.tx.frame_log();
+        return !log.empty() && (log.size() % dsn::kMfFrames) == static_cast<size_t>(frame) &&
+               b.tx.line_words() % kFrame == kFrame / 2;
+      },
+      2 * kMultiframe, "multiframe position");
+  b.write(DSN_REG_TX_MODE, mode);
+  b.tx.set_mode_register(mode ? Mode::kRs : Mode::kStaircase);
+}
+
+namespace {
 
 // ---------------------------------------------------------------------------
 // 1. Transmit
@@ -738,22 +760,6 @@ void test_regs_first_access(Result& r, const RunOptions& o) {
 // Stream positions, for a transmit line that started at MFAS 0 with no reset since
 
 
-void loop_start(Bench& b, double ber, const Pattern& line = Pattern::always()) {
-  Setup s;
-  s.ber = ber;
-  s.rx_line = line;
-  start(b, s);
-  b.rule.set_warmup_frames(warmup_for(ber));
-}
-
-void finish_loop(Result& r, Bench& b, bool require_clean) {
-  b.drain();
-  print_rx_summary(r, b);
-  check_counters(r, b);
-  r.check(b.rx.matched() > 0, "no client word compared");
-  if (require_clean) check_clean(r, b);
-}
-
 // ---------------------------------------------------------------------------
 // 5. Resets in mid-traffic
 
@@ -979,23 +985,6 @@ void test_mf_jump(Result& r, const RunOptions& o) {
 // ---------------------------------------------------------------------------
 // 7. Modes
 
-void require_rs(const Bench& b) {
-  if (!b.rs_built) throw Skip{"the RS codec is not in this build (BUILD bit 0 is 0)"};
-}
-
-// Writes TX_MODE in the middle of the frame with MFAS `frame` of the next multiframe it can
-void write_mode_at(Bench& b, int frame, uint32_t mode) {
-  b.run_until(
-      [&] {
-        const auto& log = b.tx.frame_log();
-        return !log.empty() && (log.size() % dsn::kMfFrames) == static_cast<size_t>(frame) &&
-               b.tx.line_words() % kFrame == kFrame / 2;
-      },
-      2 * kMultiframe, "multiframe position");
-  b.write(DSN_REG_TX_MODE, mode);
-  b.tx.set_mode_register(mode ? Mode::kRs : Mode::kStaircase);
-}
-
 void mode_switch(Result& r, const RunOptions& o, int frame) {
   Bench b(r, o, 8 * kMultiframe);
   loop_start(b, 1e-4);
@@ -1212,9 +1201,7 @@ void test_burst_1000_parity(Result& r, const RunOptions& o) {
   r.check(b.read(DSN_REG_OVERRUNS) == 0, "overrun");
 }
 
-}  // namespace
-
-const std::vector<TestCase>& test_cases() {
+const std::vector<TestCase>& base_test_cases() {
   static const std::vector<TestCase> cases = {
       {"tx_full_rate", test_tx_full_rate, Set::kCi},
       {"tx_backpressure", test_tx_backpressure, Set::kCi},
@@ -1258,6 +1245,20 @@ const std::vector<TestCase>& test_cases() {
       {"burst_1000_parity", test_burst_1000_parity, Set::kCi},
       {"long_operating_point", test_long_operating_point, Set::kLong},
   };
+  return cases;
+}
+
+}  // namespace
+
+// Every registered test, in the order of the lists
+const std::vector<TestCase>& test_cases() {
+  static const std::vector<TestCase> cases = [] {
+    std::vector<TestCase> all;
+    for (const auto* list : {&base_test_cases(), &rx_test_cases(), &cover_test_cases(), &fault_test_cases()}) {
+      all.insert(all.end(), list->begin(), list->end());
+    }
+    return all;
+  }();
   return cases;
 }
 

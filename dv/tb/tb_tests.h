@@ -23,4 +23,9 @@ struct TestCase {
 
 const std::vector<TestCase>& test_cases();
 
+// Lists of the test files, joined by test_cases()
+const std::vector<TestCase>& rx_test_cases();
+const std::vector<TestCase>& cover_test_cases();
+const std::vector<TestCase>& fault_test_cases();
+
 }  // namespace tb

@@ -1,0 +1,42 @@
+// Helpers shared by the top-level test files
+#pragma once
+
+#include <cstdint>
+#include <map>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+constexpr uint64_t kFrame = dsn::kFrameWords;
+constexpr uint64_t kMultiframe = dsn::kFrameWords * dsn::kMfFrames;
+constexpr uint32_t kLatencyBudget = 2540 + 400;
+constexpr uint32_t kLocked = DSN_STATUS_IN_FRAME_MASK | DSN_STATUS_MF_LOCKED_MASK;
+
+struct Setup {
+  double client_rate = 1.0;
+  Pattern tx_ready = Pattern::always();
+  Pattern rx_line = Pattern::always();
+  double ber = 0;
+  int offset = 0;
+  bool model = true;
+};
+
+uint64_t frames_scaled(const RunOptions& options, uint64_t frames);
+Pattern client_pattern(double rate, uint64_t seed);
+void start(Bench& b, const Setup& s);
+void run_frames(Bench& b, uint64_t count);
+void stop_tx_at_frame_boundary(Bench& b);
+uint64_t warmup_for(double ber);
+void check_clean(Result& r, Bench& b);
+void print_rx_summary(Result& r, Bench& b);
+void check_counters(Result& r, Bench& b);
+uint64_t stream_bit(const Bench& b, int64_t block, int row, int column);
+uint64_t period_start_word(const Bench& b, int64_t block);
+std::map<uint64_t, int> period_lengths(const Bench& b);
+void loop_start(Bench& b, double ber, const Pattern& line = Pattern::always());
+void finish_loop(Result& r, Bench& b, bool require_clean);
+void require_rs(const Bench& b);
+void write_mode_at(Bench& b, int frame, uint32_t mode);
+
+}  // namespace tb
