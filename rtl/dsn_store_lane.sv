@@ -3,7 +3,10 @@
 // A slot clear takes the arrivals of the same cycle as its new contents.
 module dsn_store_lane #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
-    parameter type upd_t = dsn_sched_pkg::store_upd_t
+    parameter type upd_t = dsn_sched_pkg::store_upd_t,
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG)
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,22 +17,18 @@ module dsn_store_lane #(
     input upd_t [1:0] row_i,
     input logic col_valid_i,
     input dsn_sched_pkg::slot_t col_slot_i,
-    input logic [dsn_sched_pkg::GROUPS-1:0][dsn_fec_pkg::STATE_W-1:0] col_state_i,
+    input logic [GROUPS-1:0][STATE_W-1:0] col_state_i,
     input logic clear_valid_i,
     input dsn_sched_pkg::slot_t clear_slot_i,
     input dsn_sched_pkg::slot_t read_slot_i,
-    input logic [dsn_sched_pkg::GROUP_W-1:0] read_entry_i,
-    output logic [dsn_fec_pkg::STATE_W-1:0] read_state_o,
-    output logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] nonzero_o,
-    output logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] active_o
+    input logic [GROUP_W-1:0] read_entry_i,
+    output logic [STATE_W-1:0] read_state_o,
+    output logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] nonzero_o,
+    output logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] active_o
 );
 
   import dsn_fec_pkg::*;
   import dsn_sched_pkg::*;
-
-  if (CFG.lanes != LANES) begin : g_lanes_check
-    $error("dsn_store_lane is built for sixteen lanes");
-  end
 
   // Entries carry no reset: a slot is cleared when it is given to a block
   logic [SLOTS-1:0][GROUPS-1:0][STATE_W-1:0] state_q  /*verilator public_flat_rd*/;

@@ -9,7 +9,15 @@ module dsn_syndrome_store #(
     parameter int unsigned ARRIVING_DEPTH = 32,
     parameter type row_syn_t = dsn_fec_pkg::row_syn_t,
     parameter type col_load_t = dsn_fec_pkg::col_load_t,
-    parameter type upd_t = dsn_sched_pkg::store_upd_t
+    parameter type upd_t = dsn_sched_pkg::store_upd_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned LANE_W = $clog2(LANES),
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG),
+    localparam int unsigned BLOCK_SIZE = CFG.block_size,
+    localparam int unsigned BLOCK_ROW_W = $clog2(BLOCK_SIZE)
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,19 +34,19 @@ module dsn_syndrome_store #(
     input logic clear_valid_i,
     input dsn_sched_pkg::slot_t clear_slot_i,
     // decode results
-    input upd_t [dsn_sched_pkg::LANES-1:0] own_i,
-    input logic [dsn_sched_pkg::LANES-1:0] fail_i,
-    input upd_t [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_i,
+    input upd_t [LANES-1:0] own_i,
+    input logic [LANES-1:0] fail_i,
+    input upd_t [LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_i,
     input dsn_sched_pkg::slot_t arriving_slot_i,
-    output logic [dsn_sched_pkg::LANES-1:0] lane_ready_o,
+    output logic [LANES-1:0] lane_ready_o,
     // group read
     input dsn_sched_pkg::slot_t read_slot_i,
-    input logic [dsn_sched_pkg::GROUP_W-1:0] read_entry_i,
-    output logic [dsn_sched_pkg::LANES-1:0][dsn_fec_pkg::STATE_W-1:0] read_state_o,
+    input logic [GROUP_W-1:0] read_entry_i,
+    output logic [LANES-1:0][STATE_W-1:0] read_state_o,
     // flags
-    output logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_nonzero_o,
-    output logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_active_o,
-    output logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_o,
+    output logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] group_nonzero_o,
+    output logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] group_active_o,
+    output logic [dsn_sched_pkg::SLOTS-1:0][COMPS-1:0] comp_nonzero_o,
     output logic [dsn_sched_pkg::SLOTS-1:0] slot_busy_o,
     output logic queues_empty_o
 );
@@ -259,6 +267,11 @@ module dsn_syndrome_store #(
 
   col_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) col_valid_i |-> col_slot_i < SLOT_W'(SLOTS));
+
+  // A queued update of a cleared slot would land in the new block
+  clear_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_valid_i |-> !slot_busy_o[clear_slot_i]);
 `endif
 
 endmodule

@@ -5,28 +5,31 @@
 module dsn_window_departure
   import dsn_fec_pkg::*;
 #(
-    parameter int unsigned LEAD = 2
+    parameter int unsigned LEAD = 2,
+    // Narrower time for the formal proofs only
+    parameter int unsigned TIME_W = LATENCY_W,
+    parameter int unsigned MIN_LATENCY = LATENCY_MIN
 ) (
-    input  logic                 clk,
+    input  logic              clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                 rst_n,
+    input  logic              rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic [LATENCY_W-1:0] latency_i,
-    input  logic                 arrival_i,
-    output logic [LATENCY_W-1:0] now_o,
-    output logic [LATENCY_W-1:0] lookup_o,
-    output logic                 due_o
+    input  logic [TIME_W-1:0] latency_i,
+    input  logic              arrival_i,
+    output logic [TIME_W-1:0] now_o,
+    output logic [TIME_W-1:0] lookup_o,
+    output logic              due_o
 );
 
   localparam int unsigned SLICE_BITS = 32;
   localparam int unsigned PHASE_W = $clog2(SLICE_BITS);
-  localparam int unsigned SLICES = (1 << LATENCY_W) / SLICE_BITS;
+  localparam int unsigned SLICES = (1 << TIME_W) / SLICE_BITS;
   localparam int unsigned SLICE_W = $clog2(SLICES);
   localparam logic [PHASE_W-1:0] READ_PHASE = PHASE_W'(8);
 
-  logic [ LATENCY_W-1:0] now;
-  logic [ LATENCY_W-1:0] lookup;
+  logic [    TIME_W-1:0] now;
+  logic [    TIME_W-1:0] lookup;
   logic [SLICE_BITS-1:0] arrivals;
   logic [SLICE_BITS-1:0] current_row;
   logic [SLICE_BITS-1:0] next_row;
@@ -39,14 +42,13 @@ module dsn_window_departure
   logic [SLICE_BITS-1:0] ram_rdata;
 
   // Registered, so the departure decision starts from a flop
-  localparam logic [LATENCY_W-1:0] LOOKUP_RESET = LATENCY_W'(LEAD) - LATENCY_W'(LATENCY_DEFAULT);
+  localparam logic [TIME_W-1:0] LOOKUP_RESET = TIME_W'(LEAD) - TIME_W'(LATENCY_DEFAULT);
 
   // The write owns phase 0, so a read that falls on it slips one cycle
   assign write_now = now[PHASE_W-1:0] == '0;
   assign read_now = (lookup[PHASE_W-1:0] == READ_PHASE && !write_now)
       || (lookup[PHASE_W-1:0] == READ_PHASE + 1'b1 && now[PHASE_W-1:0] == PHASE_W'(1));
-  assign ram_addr = write_now ? now[LATENCY_W-1:PHASE_W] - 1'b1
-      : lookup[LATENCY_W-1:PHASE_W] + 1'b1;
+  assign ram_addr = write_now ? now[TIME_W-1:PHASE_W] - 1'b1 : lookup[TIME_W-1:PHASE_W] + 1'b1;
 
   dsn_ram_sp #(
       .DEPTH(SLICES),
@@ -71,7 +73,7 @@ module dsn_window_departure
       read_pending <= 1'b0;
     end else begin
       now                        <= now + 1'b1;
-      lookup                     <= now + LATENCY_W'(LEAD + 1) - latency_i;
+      lookup                     <= now + TIME_W'(LEAD + 1) - latency_i;
       arrivals[now[PHASE_W-1:0]] <= arrival_i;
       read_pending               <= read_now;
       if (read_pending) begin
@@ -93,13 +95,13 @@ module dsn_window_departure
 `ifndef SYNTHESIS
   a_lookup_tracks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started |-> lookup == now + LATENCY_W'(LEAD) - latency_i);
+      started |-> lookup == now + TIME_W'(LEAD) - latency_i);
 
   a_latency_steady :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> $stable(latency_i));
 
   a_latency_range :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> 32'(latency_i) >= LATENCY_MIN);
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> 32'(latency_i) >= MIN_LATENCY);
 
   a_no_port_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_now && read_now));
