@@ -13,11 +13,24 @@ FORMAL_PROOFS := \
 	reset_sync.stages_3 \
 	bch_decoder.order_full \
 	bch_decoder.decode_formal \
-	tx_client_fifo.depth_8
+	tx_client_fifo.depth_8 \
+	store_queue.target_first \
+	store_queue.target_last \
+	syndrome_store.bounded_first \
+	window_rmw.small \
+	window_departure.latency_64 \
+	window_departure.latency_100 \
+	window_departure.latency_127
 
-# Production-size decoder proof, too slow for the formal target
+# Proofs too slow for the formal target: the production-size decoder, the unbounded store
+# proofs, and the queue and departure proofs with their target or latency left free
 FORMAL_SLOW_PROOFS := \
-	bch_decoder.decode_full
+	bch_decoder.decode_full \
+	store_queue.target_free \
+	syndrome_store.target_first \
+	syndrome_store.target_last \
+	syndrome_store.target_free \
+	window_departure.latency_any
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
@@ -31,7 +44,18 @@ FORMAL_SIM_RTL := \
 	rtl/macros/fakeram7_256x32.sv \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
+	rtl/dsn_sched_pkg.sv \
+	rtl/dsn_store_merge.sv \
+	rtl/dsn_store_queue.sv \
+	rtl/dsn_store_lane.sv \
+	rtl/dsn_syndrome_store.sv \
+	rtl/dsn_window_rmw.sv \
+	rtl/dsn_window_departure.sv \
 	$(FORMAL_DIR)/dsn_bch_decoder_props.sv \
+	$(FORMAL_DIR)/dsn_store_queue_props.sv \
+	$(FORMAL_DIR)/dsn_syndrome_store_props.sv \
+	$(FORMAL_DIR)/dsn_window_rmw_props.sv \
+	$(FORMAL_DIR)/dsn_window_departure_props.sv \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
 	$(FORMAL_DIR)/dsn_reset_sync_props.sv \
 	$(FORMAL_DIR)/dsn_formal_sim_tb.sv
