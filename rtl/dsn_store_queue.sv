@@ -21,8 +21,8 @@ module dsn_store_queue #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
 
-  if (DEPTH < 2 * PORTS || (DEPTH & (DEPTH - 1)) != 0 || CFG.lanes == 0) begin : g_depth_check
-    $error("dsn_store_queue depth must be a power of two of at least eight");
+  if (DEPTH < 3 * PORTS || (DEPTH & (DEPTH - 1)) != 0 || CFG.lanes == 0) begin : g_depth_check
+    $error("dsn_store_queue depth must be a power of two of at least sixteen");
   end
 
   upd_t [  DEPTH-1:0]              entry_q;
@@ -96,6 +96,10 @@ module dsn_store_queue #(
   end
 
   // Pointers and counts
+  logic [LEVEL_W-1:0] level_next;
+
+  assign level_next = level_q + LEVEL_W'(append_count) - LEVEL_W'(pop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q  <= '0;
@@ -104,7 +108,7 @@ module dsn_store_queue #(
     end else begin
       head_q  <= head_q + PTR_W'(pop);
       tail_q  <= tail_q + PTR_W'(append_count);
-      level_q <= level_q + LEVEL_W'(append_count) - LEVEL_W'(pop);
+      level_q <= level_next;
     end
   end
 
@@ -134,7 +138,19 @@ module dsn_store_queue #(
     end
   end
 
-  assign ready_o = level_q <= LEVEL_W'(DEPTH - PORTS);
+  // Ready comes from a register and leaves room for three cycles of pushes, because the
+  // router acts on a ready that is up to two cycles old.
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b1;
+    end else begin
+      ready_q <= level_next <= LEVEL_W'(DEPTH - 3 * PORTS);
+    end
+  end
+
+  assign ready_o = ready_q;
   assign level_o = level_q;
 
 `ifndef SYNTHESIS
@@ -151,8 +167,19 @@ module dsn_store_queue #(
       bypass
   ) <= 1 && !(pop && |bypass));
 
+  // Pushes come at most two cycles after the last ready
+  logic [1:0] assert_ready_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_ready_q <= '0;
+    end else begin
+      assert_ready_q <= {assert_ready_q[0], ready_o};
+    end
+  end
+
   push_when_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (|append) |-> ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|append) |-> ready_o || assert_ready_q != '0);
 
   no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) level_q <= LEVEL_W'(DEPTH));

@@ -243,13 +243,28 @@ module dsn_syndrome_store #(
   rows_fit_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_rows_fit);
 
-  // Updates are offered only where both queues of the lane have room
+  // Updates are offered only where the lane was ready in this cycle or one of the two before
+  logic [LANES-1:0] assert_ready_1_q;
+  logic [LANES-1:0] assert_ready_2_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_ready_1_q <= '0;
+      assert_ready_2_q <= '0;
+    end else begin
+      assert_ready_1_q <= lane_ready_o;
+      assert_ready_2_q <= assert_ready_1_q;
+    end
+  end
+
   logic assert_upd_ready;
   always_comb begin
     assert_upd_ready = 1'b1;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        if (upd_i[lane][port].valid && !lane_ready_o[lane]) assert_upd_ready = 1'b0;
+        if (upd_i[lane][port].valid && !lane_ready_o[lane] && !assert_ready_1_q[lane]
+            && !assert_ready_2_q[lane]) begin
+          assert_upd_ready = 1'b0;
+        end
       end
     end
   end
