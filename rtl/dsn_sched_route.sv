@@ -1,7 +1,9 @@
 // Crossing-update router. Each accepted flip of a group changes one component of set j-1 or
-// j+1 by a value that depends only on the decoding component and the half, read from two
-// constant tables. Every lane takes up to four updates of the group at the head a cycle, so a
-// group whose flips crowd one lane stays at the head for more cycles while later groups wait.
+// j+1 by a value that depends only on the decoding component and the half. On the way in,
+// every flip gets its target lane and entry and its rank among the flips of its lane, and the
+// group waits in a buffer or goes straight into the pick register. There each lane sends one
+// wave of up to four updates a cycle (rank div four, on port rank mod four) while its queue in
+// the store is ready, and the group is done once every lane has sent its last wave.
 module dsn_sched_route #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned DEPTH = 8,
@@ -14,6 +16,7 @@ module dsn_sched_route #(
     // verilator lint_off UNUSEDSIGNAL
     input result_t result_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::FLIPS_PER_COMP-1:0] offered_i,
     output upd_t [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
     input logic [dsn_sched_pkg::LANES-1:0] lane_ready_i,
     output logic done_o,
@@ -30,221 +33,360 @@ module dsn_sched_route #(
   localparam int unsigned UPDATES = GROUP_FLIPS;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
-  localparam int unsigned COUNT_W = 3;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(UPD_PORTS + 1);
-  localparam int unsigned PREFIX_STEPS = $clog2(LANES);
+  localparam int unsigned COUNT_W = $clog2(UPDATES + 1);
+  localparam int unsigned PORT_W = $clog2(UPD_PORTS);
+  localparam int unsigned WAVE_W = COUNT_W - PORT_W;
+  localparam int unsigned UPD_W = $bits(upd_t);
   localparam logic [COMPS-1:0][STATE_W-1:0] ROW_DELTA = row_delta_table();
   localparam logic [COMPS-1:0][STATE_W-1:0] COL_DELTA = col_delta_table();
 
-  if ((DEPTH & (DEPTH - 1)) != 0 || CFG.lanes != LANES) begin : g_depth_check
-    $error("dsn_sched_route depth must be a power of two");
+  if ((DEPTH & (DEPTH - 1)) != 0 || CFG.lanes != LANES || (UPD_PORTS & (UPD_PORTS - 1)) != 0)
+  begin : g_depth_check
+    $error("dsn_sched_route depth and port count must be powers of two");
   end
 
-  // Result buffer. Each flip is kept as its half and crossing target, found on the way in,
-  // so that the position compare is off the path from the head to the pick.
+  function automatic logic [COUNT_W-1:0] count_ones(logic [UPDATES-1:0] bits);
+    logic [UPDATES-1:0][COUNT_W-1:0] sum;
+    for (int unsigned index = 0; index < UPDATES; index++) begin
+      sum[index] = COUNT_W'(bits[index]);
+    end
+    for (int unsigned span = 1; span < UPDATES; span = span * 2) begin
+      for (int unsigned index = 0; index + span < UPDATES; index = index + 2 * span) begin
+        sum[index] = sum[index] + sum[index+span];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  // A group as it is kept
   typedef struct packed {
-    slot_t                                            slot;
-    slot_t                                            prev_slot;
-    slot_t                                            next_slot;
-    logic                                             has_prev;
-    logic                                             has_next;
-    logic [GROUP_W-1:0]                               group;
-    logic [LANES-1:0][FLIPS_PER_COMP-1:0]             flip_valid;
-    logic [LANES-1:0][FLIPS_PER_COMP-1:0]             column_half;
-    logic [LANES-1:0][FLIPS_PER_COMP-1:0][COMP_W-1:0] target;
+    slot_t                           slot;
+    slot_t                           prev_slot;
+    slot_t                           next_slot;
+    logic                            has_prev;
+    logic                            has_next;
+    logic [GROUP_W-1:0]              group;
+    logic [UPDATES-1:0]              valid;
+    logic [UPDATES-1:0]              column_half;
+    logic [UPDATES-1:0][LANE_W-1:0]  lane;
+    logic [UPDATES-1:0][GROUP_W-1:0] entry;
+    logic [UPDATES-1:0][PORT_W-1:0]  port;
+    logic [UPDATES-1:0][WAVE_W-1:0]  wave;
+    logic [LANES-1:0][WAVE_W-1:0]    waves;
   } entry_t;
 
-  entry_t [  DEPTH-1:0] buffer_q;
-  logic   [  PTR_W-1:0] head_q;
-  logic   [  PTR_W-1:0] tail_q;
-  logic   [LEVEL_W-1:0] level_q;
-  logic                 pop;
-  entry_t               head;
-  entry_t               incoming;
+  // Targets and ranks on the way in. The vetoes come late in the cycle, so ranks count the
+  // flips that the decoders offer, and the vetoes only clear valid bits. A vetoed flip leaves
+  // its port empty for one wave. A flip's rank is a popcount of pairwise lane compares, so
+  // no count runs through the flips in order.
+  entry_t incoming;
 
   always_comb begin
-    incoming            = '0;
-    incoming.slot       = result_i.slot;
-    incoming.prev_slot  = result_i.prev_slot;
-    incoming.next_slot  = result_i.next_slot;
-    incoming.has_prev   = result_i.has_prev;
-    incoming.has_next   = result_i.has_next;
-    incoming.group      = result_i.group;
-    incoming.flip_valid = result_i.flip_valid;
+    logic [UPDATES-1:0] offered;
+    incoming           = '0;
+    incoming.slot      = result_i.slot;
+    incoming.prev_slot = result_i.prev_slot;
+    incoming.next_slot = result_i.next_slot;
+    incoming.has_prev  = result_i.has_prev;
+    incoming.has_next  = result_i.has_next;
+    incoming.group     = result_i.group;
+
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
+        int unsigned index;
         logic [COMP_POS_W-1:0] position;
+        logic column_half;
+        logic has_set;
         // verilator lint_off UNUSEDSIGNAL
         // Targets are below 510, so their top bits are zero.
         logic [COMP_POS_W-1:0] target;
         // verilator lint_on UNUSEDSIGNAL
+        index = lane * FLIPS_PER_COMP + flip;
         position = result_i.flip_position[lane][flip];
-        incoming.column_half[lane][flip] = position < COMP_POS_W'(BLOCK_SIZE);
-        target = incoming.column_half[lane][flip] ? position : position - COMP_POS_W'(BLOCK_SIZE);
-        incoming.target[lane][flip] = target[COMP_W-1:0];
+        column_half = position < COMP_POS_W'(BLOCK_SIZE);
+        target = column_half ? position : position - COMP_POS_W'(BLOCK_SIZE);
+        // a set that has no slot takes no crossing update
+        has_set = column_half ? result_i.has_prev : result_i.has_next;
+        offered[index] = offered_i[lane][flip] && has_set;
+        incoming.valid[index] = result_i.flip_valid[lane][flip] && has_set;
+        incoming.column_half[index] = column_half;
+        incoming.lane[index] = target[LANE_W-1:0];
+        incoming.entry[index] = target[COMP_W-1:LANE_W];
       end
+    end
+
+    for (int unsigned index = 0; index < UPDATES; index++) begin
+      logic [UPDATES-1:0] earlier;
+      logic [COUNT_W-1:0] rank;
+      earlier = '0;
+      for (int unsigned other = 0; other < index; other++) begin
+        earlier[other] = offered[other] && incoming.lane[other] == incoming.lane[index];
+      end
+      rank = count_ones(earlier);
+      incoming.port[index] = rank[PORT_W-1:0];
+      incoming.wave[index] = rank[COUNT_W-1:PORT_W];
+    end
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [UPDATES-1:0] in_lane;
+      for (int unsigned index = 0; index < UPDATES; index++) begin
+        in_lane[index] = offered[index] && incoming.lane[index] == LANE_W'(lane);
+      end
+      incoming.waves[lane] = WAVE_W'((count_ones(in_lane) + COUNT_W'(UPD_PORTS - 1)) >> PORT_W);
     end
   end
 
-  assign head = buffer_q[head_q];
+  // Pick register state
+  logic pick_valid_q  /*verilator public_flat_rd*/;
+  logic pop;
+  logic pick_free;
+
+  assign pick_free = !pick_valid_q || pop;
+
+  // Group buffer. A group goes straight into the pick register when the buffer is empty and
+  // the register is free.
+  entry_t [  DEPTH-1:0] buffer_q;
+  logic   [  PTR_W-1:0] read_q;
+  logic   [  PTR_W-1:0] write_q;
+  logic   [LEVEL_W-1:0] level_q  /*verilator public_flat_rd*/;
+  logic                 bypass;
+  logic                 push;
+  logic                 load;
+
+  assign bypass = result_i.valid && level_q == '0 && pick_free;
+  assign push   = result_i.valid && !bypass;
+  assign load   = level_q != '0 && pick_free;
 
   always_ff @(posedge clk) begin
-    if (result_i.valid) begin
-      buffer_q[tail_q] <= incoming;
+    if (push) begin
+      buffer_q[write_q] <= incoming;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
+      read_q  <= '0;
+      write_q <= '0;
       level_q <= '0;
     end else begin
-      head_q  <= head_q + PTR_W'(pop);
-      tail_q  <= tail_q + PTR_W'(result_i.valid);
-      level_q <= level_q + LEVEL_W'(result_i.valid) - LEVEL_W'(pop);
+      read_q  <= read_q + PTR_W'(load);
+      write_q <= write_q + PTR_W'(push);
+      level_q <= level_q + LEVEL_W'(push) - LEVEL_W'(load);
     end
   end
 
-  // Updates of the head group
-  logic [UPDATES-1:0]             update_valid;
-  logic [UPDATES-1:0][LANE_W-1:0] update_lane;
-  upd_t [UPDATES-1:0]             update;
+  // The next group and its deltas, found one cycle before its pick
+  typedef struct packed {
+    slot_t                          slot;
+    slot_t                          prev_slot;
+    slot_t                          next_slot;
+    logic                           has_prev;
+    logic                           has_next;
+    logic [UPDATES-1:0]             valid;
+    logic [UPDATES-1:0][LANE_W-1:0] lane;
+    logic [UPDATES-1:0][PORT_W-1:0] port;
+    logic [UPDATES-1:0][WAVE_W-1:0] wave;
+    upd_t [UPDATES-1:0]             update;
+    logic [LANES-1:0][WAVE_W-1:0]   waves;
+  } pick_t;
+
+  entry_t next_group;
+  pick_t  next_pick;
+
+  assign next_group = load ? buffer_q[read_q] : incoming;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
-        int unsigned index;
-        logic [COMP_W-1:0] target;
-        logic column_half;
-        logic [COMP_W-1:0] source;
-        index = lane * FLIPS_PER_COMP + flip;
-        column_half = head.column_half[lane][flip];
-        target = head.target[lane][flip];
-        source = {head.group, LANE_W'(lane)};
-        // a set that has no slot takes no crossing update
-        update_valid[index] = level_q != '0 && head.flip_valid[lane][flip]
-            && (column_half ? head.has_prev : head.has_next);
-        update_lane[index] = target[LANE_W-1:0];
-        update[index].valid = 1'b1;
-        update[index].slot = column_half ? head.prev_slot : head.next_slot;
-        update[index].entry = target[COMP_W-1:LANE_W];
-        update[index].value = column_half ? COL_DELTA[source] : ROW_DELTA[source];
-      end
+    next_pick           = '0;
+    next_pick.slot      = next_group.slot;
+    next_pick.prev_slot = next_group.prev_slot;
+    next_pick.next_slot = next_group.next_slot;
+    next_pick.has_prev  = next_group.has_prev;
+    next_pick.has_next  = next_group.has_next;
+    next_pick.valid     = next_group.valid;
+    next_pick.lane      = next_group.lane;
+    next_pick.port      = next_group.port;
+    next_pick.wave      = next_group.wave;
+    next_pick.waves     = next_group.waves;
+    for (int unsigned index = 0; index < UPDATES; index++) begin
+      logic [COMP_W-1:0] source;
+      source = {next_group.group, LANE_W'(index / FLIPS_PER_COMP)};
+      next_pick.update[index].valid = 1'b1;
+      next_pick.update[index].slot = next_group.column_half[index] ? next_group.prev_slot
+          : next_group.next_slot;
+      next_pick.update[index].entry = next_group.entry[index];
+      next_pick.update[index].value = next_group.column_half[index] ? COL_DELTA[source]
+          : ROW_DELTA[source];
     end
   end
 
-  // Up to four a lane a cycle, the first pending ones in index order. An update's port is
-  // the number of pending updates before it in its lane, counted per decoding component and
-  // then through a four-step prefix over the components, because a plain running count over
-  // all 48 updates was far too deep for one cycle. Counts saturate at five.
-  logic [UPDATES-1:0] done_q;
-  logic [UPDATES-1:0] taken;
-
-  function automatic logic [COUNT_W-1:0] add_saturated(logic [COUNT_W-1:0] left,
-                                                       logic [COUNT_W-1:0] right);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, left} + {1'b0, right};
-    return (sum > {1'b0, COUNT_MAX}) ? COUNT_MAX : sum[COUNT_W-1:0];
-  endfunction
-
-  logic [LANES-1:0][   UPDATES-1:0]                           pending;
-  logic [LANES-1:0][PREFIX_STEPS:0][  LANES-1:0][COUNT_W-1:0] prefix;
-  logic [LANES-1:0][   UPDATES-1:0][COUNT_W-1:0]              rank;
+  // Pick. Lane readiness is sampled a cycle before the pick and the updates leave from
+  // registers a cycle after it, which the store covers with two cycles of margin on its ready.
+  pick_t                                         pick_q;
+  logic  [LANES-1:0][   WAVE_W-1:0]              wave_q;
+  logic  [LANES-1:0]                             ready_q;
+  logic  [LANES-1:0]                             send;
+  logic  [LANES-1:0]                             finish;
+  logic  [LANES-1:0][UPD_PORTS-1:0][UPDATES-1:0] chosen;
+  logic  [UPD_W-1:0][  UPDATES-1:0]              update_bits;
+  upd_t  [LANES-1:0][UPD_PORTS-1:0]              upd_d;
+  upd_t  [LANES-1:0][UPD_PORTS-1:0]              upd_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned index = 0; index < UPDATES; index++) begin
-        pending[lane][index] = update_valid[index] && !done_q[index]
-            && update_lane[index] == LANE_W'(lane);
-      end
-
-      // pending updates of each component, then inclusive prefix sums over the components
-      for (int unsigned source = 0; source < LANES; source++) begin
-        prefix[lane][0][source] = '0;
-        for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
-          prefix[lane][0][source] += COUNT_W'(pending[lane][source*FLIPS_PER_COMP+flip]);
-        end
-      end
-      for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
-        for (int unsigned source = 0; source < LANES; source++) begin
-          if (source >= (1 << step)) begin
-            prefix[lane][step+1][source] =
-                add_saturated(prefix[lane][step][source], prefix[lane][step][source-(1<<step)]);
-          end else begin
-            prefix[lane][step+1][source] = prefix[lane][step][source];
-          end
-        end
-      end
-
-      for (int unsigned source = 0; source < LANES; source++) begin
-        logic [COUNT_W-1:0] earlier;
-        earlier = (source == 0) ? '0 : prefix[lane][PREFIX_STEPS][source-1];
-        for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
-          rank[lane][source*FLIPS_PER_COMP+flip] = earlier;
-          earlier = add_saturated(earlier, COUNT_W'(pending[lane][source*FLIPS_PER_COMP+flip]));
-        end
-      end
+      logic more;
+      more = pick_valid_q && wave_q[lane] < pick_q.waves[lane];
+      send[lane] = more && ready_q[lane];
+      finish[lane] = !more || (send[lane] && wave_q[lane] + WAVE_W'(32'd1) == pick_q.waves[lane]);
     end
   end
 
+  assign pop = pick_valid_q && finish == '1;
+
+  // Each output port is an AND-OR over the flips that chose it
   always_comb begin
-    upd_o = '0;
-    taken = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned index = 0; index < UPDATES; index++) begin
-        if (lane_ready_i[lane] && pending[lane][index]
-            && rank[lane][index] < COUNT_W'(UPD_PORTS)) begin
-          taken[index] = 1'b1;
-        end
+    chosen = '0;
+    for (int unsigned index = 0; index < UPDATES; index++) begin
+      logic [LANE_W-1:0] lane;
+      lane = pick_q.lane[index];
+      if (pick_q.valid[index] && send[lane] && pick_q.wave[index] == wave_q[lane]) begin
+        chosen[lane][pick_q.port[index]][index] = 1'b1;
       end
+      for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
+        update_bits[bit_index][index] = pick_q.update[index][bit_index];
+      end
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        for (int unsigned index = 0; index < UPDATES; index++) begin
-          if (lane_ready_i[lane] && pending[lane][index]
-              && rank[lane][index] == COUNT_W'(port)) begin
-            upd_o[lane][port] |= update[index];
-          end
+        for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
+          upd_d[lane][port][bit_index] = |(chosen[lane][port] & update_bits[bit_index]);
         end
       end
     end
   end
 
-  assign pop = level_q != '0 && (update_valid & ~done_q & ~taken) == '0;
+  always_ff @(posedge clk) begin
+    if (load || bypass) begin
+      pick_q <= next_pick;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q <= '0;
+      pick_valid_q <= 1'b0;
+      wave_q       <= '0;
+      ready_q      <= '0;
+      upd_q        <= '0;
     end else begin
-      done_q <= pop ? '0 : (done_q | taken);
+      pick_valid_q <= load || bypass || !pick_free;
+      ready_q      <= lane_ready_i;
+      upd_q        <= upd_d;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        wave_q[lane] <= pop ? '0 : wave_q[lane] + WAVE_W'(send[lane]);
+      end
     end
   end
 
-  // A group is done in the cycle its last updates enter the queues
-  assign done_o          = pop;
-  assign done_prev_o     = head.prev_slot;
-  assign done_next_o     = head.next_slot;
-  assign done_has_prev_o = head.has_prev;
-  assign done_has_next_o = head.has_next;
+  assign upd_o = upd_q;
 
-  assign empty_o         = level_q == '0;
+  // A group is done in the cycle its last updates leave for the queues
+  logic  done_q;
+  slot_t done_prev_q;
+  slot_t done_next_q;
+  logic  done_has_prev_q;
+  logic  done_has_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q          <= 1'b0;
+      done_prev_q     <= '0;
+      done_next_q     <= '0;
+      done_has_prev_q <= 1'b0;
+      done_has_next_q <= 1'b0;
+    end else begin
+      done_q          <= pop;
+      done_prev_q     <= pick_q.prev_slot;
+      done_next_q     <= pick_q.next_slot;
+      done_has_prev_q <= pick_q.has_prev;
+      done_has_next_q <= pick_q.has_next;
+    end
+  end
+
+  assign done_o          = done_q;
+  assign done_prev_o     = done_prev_q;
+  assign done_next_o     = done_next_q;
+  assign done_has_prev_o = done_has_prev_q;
+  assign done_has_next_o = done_has_next_q;
+
+  assign empty_o         = level_q == '0 && !pick_valid_q && !done_q;
 
 `ifndef SYNTHESIS
   no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_i.valid |-> level_q < LEVEL_W'(DEPTH) || pop);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> level_q < LEVEL_W'(DEPTH) || load);
 
+  // The vetoes only take flips away
+  vetoes_only_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_i.valid |-> (result_i.flip_valid & ~offered_i) == '0);
+
+  // Every port of a lane takes at most one flip a cycle
+  logic assert_ports_distinct;
+  always_comb begin
+    assert_ports_distinct = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+        if ($countones(chosen[lane][port]) > 1) assert_ports_distinct = 1'b0;
+      end
+    end
+  end
+
+  ports_distinct_a :
+  assert property (@(posedge clk) disable iff (!rst_n) assert_ports_distinct);
+
+  // Every valid flip of a group leaves exactly once before the group is done
+  int unsigned assert_sent_q;
+  int unsigned assert_sent_now;
+  always_comb begin
+    assert_sent_now = 0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+        if (upd_d[lane][port].valid) assert_sent_now++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_sent_q <= 0;
+    end else begin
+      assert_sent_q <= pop ? 0 : assert_sent_q + assert_sent_now;
+    end
+  end
+
+  int unsigned assert_group_flips;
+  always_comb begin
+    assert_group_flips = 0;
+    for (int unsigned index = 0; index < UPDATES; index++) begin
+      if (pick_q.valid[index]) assert_group_flips++;
+    end
+  end
+
+  all_sent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> assert_sent_q + assert_sent_now == assert_group_flips);
+
+  // Crossing updates go to the neighbours of the decoded set only
   logic assert_neighbours;
   always_comb begin
     assert_neighbours = 1'b1;
     for (int unsigned index = 0; index < UPDATES; index++) begin
-      if (update_valid[index] && update[index].slot == head.slot) assert_neighbours = 1'b0;
+      if (pick_valid_q && pick_q.valid[index] && pick_q.update[index].slot == pick_q.slot) begin
+        assert_neighbours = 1'b0;
+      end
     end
   end
 
-  // Crossing updates go to the neighbours of the decoded set only
   neighbours_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_neighbours);
-
 `endif
 
 endmodule

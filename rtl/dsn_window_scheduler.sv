@@ -257,8 +257,19 @@ module dsn_window_scheduler #(
       .result_o(result)
   );
 
-  // Crossing updates
-  logic route_empty;
+  // Crossing updates. The router ranks the flips that the decoders offer, ahead of the
+  // vetoes. The ready net is forceable so that the core testbench can hold lanes back.
+  logic [LANES-1:0][BCH_T-1:0] offered;
+  logic [LANES-1:0]            lane_ready  /*verilator forceable*/;
+  logic                        route_empty;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      offered[lane] = (resp_i[lane].status == DEC_CORRECTED) ? resp_i[lane].flip_valid : '0;
+    end
+  end
+
+  assign lane_ready = lane_ready_i;
 
   dsn_sched_route #(
       .CFG(CFG),
@@ -269,8 +280,9 @@ module dsn_window_scheduler #(
       .clk(clk),
       .rst_n(rst_n),
       .result_i(result),
+      .offered_i(offered),
       .upd_o(upd_o),
-      .lane_ready_i(lane_ready_i),
+      .lane_ready_i(lane_ready),
       .done_o(route_done),
       .done_prev_o(route_prev),
       .done_next_o(route_next),
