@@ -133,6 +133,51 @@ module dsn_sched_issue #(
 
   assign credit = route_out_q < OUT_W'(OUTSTANDING) && flip_out_q < OUT_W'(OUTSTANDING);
 
+  // Views of the per-age and per-slot state over every value of a three-bit index, zero past
+  // the fifth entry, so that no read can pass the end of an array
+  localparam int unsigned SPAN = 8;
+
+  logic  [SPAN-1:0]              present_at;
+  logic  [SPAN-1:0]              live_static_at;
+  logic  [SPAN-1:0]              col_ok_at;
+  logic  [SPAN-1:0]              row_ok_at;
+  slot_t [SPAN-1:0]              slot_at;
+  tag_t  [SPAN-1:0]              tag_at;
+  logic  [SPAN-1:0][TOKEN_W-1:0] token_at;
+  logic  [SPAN-1:0][TOKEN_W-1:0] own_token_at;
+  logic  [SPAN-1:0]              busy_at;
+  logic  [SPAN-1:0][ GROUPS-1:0] nonzero_at;
+  logic  [SPAN-1:0][ GROUPS-1:0] active_at;
+
+  always_comb begin
+    present_at     = '0;
+    live_static_at = '0;
+    col_ok_at      = '0;
+    row_ok_at      = '0;
+    slot_at        = '0;
+    tag_at         = '0;
+    for (int unsigned index = 0; index < AGES; index++) begin
+      present_at[index]     = present_q[index];
+      live_static_at[index] = live_static_q[index];
+      col_ok_at[index]      = col_ok_q[index];
+      row_ok_at[index]      = row_ok_q[index];
+      slot_at[index]        = slot_q[index];
+      tag_at[index]         = tag_q[index];
+    end
+    token_at     = '0;
+    own_token_at = '0;
+    busy_at      = '0;
+    nonzero_at   = '0;
+    active_at    = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      token_at[slot]     = token_q[slot];
+      own_token_at[slot] = own_token_q[slot];
+      busy_at[slot]      = slot_busy_i[slot];
+      nonzero_at[slot]   = group_nonzero_i[slot];
+      active_at[slot]    = group_active_i[slot];
+    end
+  end
+
   // Sequence position
   logic [         3:0] pass_q;
   logic [ ORDER_W-1:0] order_q;
@@ -155,10 +200,10 @@ module dsn_sched_issue #(
       default: next_age = 3'd2;
     endcase
     // sets next to each other wait for the updates of this one
-    next_ready = order_q < ORDER_W'(32'd3) && live_static_q[next_age]
+    next_ready = order_q < ORDER_W'(32'd3) && live_static_at[next_age]
         && (next_age != 3'd1 || (newest_decided_q && newest_live_q))
-        && token_q[slot_q[next_age]] == '0 && own_token_q[slot_q[next_age]] == '0
-        && !slot_busy_i[slot_q[next_age]] && next_age != age + 3'd1 && next_age + 3'd1 != age;
+        && token_at[slot_at[next_age]] == '0 && own_token_at[slot_at[next_age]] == '0
+        && !busy_at[slot_at[next_age]] && next_age != age + 3'd1 && next_age + 3'd1 != age;
   end
 
   // d = 2, 0, 3, 1 as ages. While set k is still arriving in the first pass, set k-3 goes
@@ -176,8 +221,8 @@ module dsn_sched_issue #(
 
   slot_t set_slot;
   logic  set_live;
-  assign set_slot = slot_q[age];
-  assign set_live = live_static_q[age] && (age != 3'd1 || newest_live_q);
+  assign set_slot = slot_at[age];
+  assign set_live = live_static_at[age] && (age != 3'd1 || newest_live_q);
 
   // Drain checks
   logic all_drained;
@@ -188,7 +233,7 @@ module dsn_sched_issue #(
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (token_q[slot] != '0 || own_token_q[slot] != '0) all_drained = 1'b0;
     end
-    set_drained = token_q[set_slot] == '0 && own_token_q[set_slot] == '0 && !slot_busy_i[set_slot];
+    set_drained = token_at[set_slot] == '0 && own_token_at[set_slot] == '0 && !busy_at[set_slot];
   end
 
   // Early stop: every live set zero at a pass start
@@ -198,7 +243,7 @@ module dsn_sched_issue #(
     any_live_nonzero = 1'b0;
     for (int unsigned index = 1; index < AGES; index++) begin
       if (live_static_q[index] && (index != 1 || newest_live_q || !newest_decided_q)
-          && ((group_nonzero_i[slot_q[index]] != '0) || (index == 1 && !newest_decided_q))) begin
+          && ((nonzero_at[slot_at[index]] != '0) || (index == 1 && !newest_decided_q))) begin
         any_live_nonzero = 1'b1;
       end
     end
@@ -224,7 +269,7 @@ module dsn_sched_issue #(
   slot_t                              load_slot;
   logic  [  GROUPS-1:0]               load_nonzero;
   logic  [  GROUPS-1:0]               load_active;
-  logic  [   SLOTS-1:0][BUDGET_W-1:0] slot_count;
+  logic  [    SPAN-1:0][BUDGET_W-1:0] slot_count;
   logic  [BUDGET_W-1:0]               load_count;
   logic  [BUDGET_W-1:0]               budget_now;
   logic  [  BUDGET_W:0]               room_idle;
@@ -235,8 +280,8 @@ module dsn_sched_issue #(
   // Every slot's nonzero groups are counted before the slot is chosen, and the room left in
   // the budget comes from the flops, to keep the popcount off the path from the slot select.
   always_comb begin
+    slot_count = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      slot_count[slot] = '0;
       for (int unsigned group = 0; group < GROUPS; group++) begin
         slot_count[slot] += BUDGET_W'(group_nonzero_i[slot][group]);
       end
@@ -246,12 +291,12 @@ module dsn_sched_issue #(
   always_comb begin
     case (state_q)
       SEQ_DRAIN: load_slot = slot_q[3];
-      SEQ_ISSUE: load_slot = slot_q[next_age];
+      SEQ_ISSUE: load_slot = slot_at[next_age];
       SEQ_IDLE, SEQ_SELECT, SEQ_WAIT, SEQ_END: load_slot = set_slot;
       default: load_slot = set_slot;
     endcase
-    load_nonzero = group_nonzero_i[load_slot];
-    load_active = group_active_i[load_slot];
+    load_nonzero = nonzero_at[load_slot];
+    load_active = active_at[load_slot];
     load_count = slot_count[load_slot];
     budget_step = issue_now && !counted_q;
     budget_now = budget_q + BUDGET_W'(budget_step);
@@ -262,12 +307,11 @@ module dsn_sched_issue #(
         : !room_idle[BUDGET_W] && {1'b0, load_count} <= room_idle;
   end
 
-  assign past_issue = period_delay > cycle_t'(T_ISSUE);
-
   // Crossing veto targets of this pass, by age
-  logic [AGES-1:0] veto_target;
+  logic [SPAN-1:0] veto_target;
 
   always_comb begin
+    veto_target = '0;
     for (int unsigned index = 0; index < AGES; index++) begin
       veto_target[index] = pass_q < veto_passes_q && live_static_q[index]
           && (index >= 2 || (index == 1 && pass_q != '0 && newest_live_q));
@@ -281,6 +325,23 @@ module dsn_sched_issue #(
   assign start_now = (period_start_i || restart_q) && state_q == SEQ_IDLE && !flush_i;
 
   assign abort = flush_i || (period_start_i && state_q != SEQ_IDLE);
+
+  // Issue stops past s + T_ISSUE. The compare is made a cycle ahead on the next cycle's count,
+  // so that the subtraction stays off the path from the issue decision to the budget.
+  logic   past_issue_q;
+  cycle_t next_delay;
+
+  assign next_delay = (start_now ? cycle_i - period_cycle_i : period_delay) + cycle_t'(32'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_issue_q <= 1'b0;
+    end else begin
+      past_issue_q <= next_delay > cycle_t'(T_ISSUE);
+    end
+  end
+
+  assign past_issue = past_issue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,9 +518,9 @@ module dsn_sched_issue #(
     token_dec = '0;
     own_dec   = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      own_inc[slot] = issue_now && slot_q[age] == SLOT_W'(slot);
-      if (issue_now && ((has_next && slot_q[age-1] == SLOT_W'(slot))
-          || (has_prev && slot_q[age+1] == SLOT_W'(slot)))) begin
+      own_inc[slot] = issue_now && slot_at[age] == SLOT_W'(slot);
+      if (issue_now && ((has_next && slot_at[age-3'd1] == SLOT_W'(slot))
+          || (has_prev && slot_at[age+3'd1] == SLOT_W'(slot)))) begin
         token_inc[slot] = 1'b1;
       end
       own_dec[slot] = own_done_i && own_slot_i == SLOT_W'(slot);
@@ -485,23 +546,23 @@ module dsn_sched_issue #(
   end
 
   // Issue context
-  assign has_prev = age != 3'(AGES - 1) && present_q[age+1];
-  assign has_next = present_q[age-1];
+  assign has_prev = age != 3'(AGES - 1) && present_at[age+3'd1];
+  assign has_next = present_at[age-3'd1];
 
   always_comb begin
     issue_o           = '0;
     issue_o.valid     = issue_now;
-    issue_o.slot      = slot_q[age];
-    issue_o.prev_slot = slot_q[(age==3'(AGES-1))?age : age+3'd1];
-    issue_o.next_slot = slot_q[age-1];
+    issue_o.slot      = slot_at[age];
+    issue_o.prev_slot = slot_at[(age==3'(AGES-1))?age : age+3'd1];
+    issue_o.next_slot = slot_at[age-3'd1];
     issue_o.has_prev  = has_prev;
     issue_o.has_next  = has_next;
-    issue_o.tag       = tag_q[age];
+    issue_o.tag       = tag_at[age];
     issue_o.group     = group_pick;
-    issue_o.col_ok    = col_ok_q[age];
-    issue_o.row_ok    = row_ok_q[age];
-    issue_o.veto_prev = (age != 3'(AGES - 1)) && veto_target[age+1];
-    issue_o.veto_next = veto_target[age-1];
+    issue_o.col_ok    = col_ok_at[age];
+    issue_o.row_ok    = row_ok_at[age];
+    issue_o.veto_prev = (age != 3'(AGES - 1)) && veto_target[age+3'd1];
+    issue_o.veto_next = veto_target[age-3'd1];
     issue_o.dec_tag   = {issue_count_q, LANE_W'(0)};
   end
 
@@ -512,7 +573,7 @@ module dsn_sched_issue #(
   // A set is never issued while an update into it may be pending
   issue_drained_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_now |-> token_q[set_slot] == '0 && !slot_busy_i[set_slot]);
+      issue_now |-> token_at[set_slot] == '0 && !busy_at[set_slot]);
 
   issue_in_time_a :
   assert property (@(posedge clk) disable iff (!rst_n)
