@@ -1,4 +1,4 @@
-// Testbench reads of the core's store and slot map, through Verilator's public names
+// Testbench access to the core's store, router and slot map, through Verilator's public names
 #pragma once
 #include <cstdint>
 
@@ -43,4 +43,19 @@ inline int core_near_peak(Vdsn_sc_decode_core___024root* r) {
 
 inline int core_arriving_peak(Vdsn_sc_decode_core___024root* r) {
   return r->dsn_sc_decode_core__DOT__u_store__DOT__arriving_peak_q;
+}
+
+// Groups in the crossing-update router: its buffer and its pick register
+inline int core_route_level(Vdsn_sc_decode_core___024root* r) {
+  return r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_route__DOT__level_q;
+}
+
+inline int core_route_picking(Vdsn_sc_decode_core___024root* r) {
+  return r->dsn_sc_decode_core__DOT__u_scheduler__DOT__u_route__DOT__pick_valid_q;
+}
+
+// Holds the lanes of `mask` not ready as the router sees them
+inline void core_hold_lanes(Vdsn_sc_decode_core___024root* r, uint16_t mask) {
+  r->dsn_sc_decode_core__DOT__u_scheduler__DOT__lane_ready__VforceEn = mask;
+  r->dsn_sc_decode_core__DOT__u_scheduler__DOT__lane_ready__VforceVal = 0;
 }

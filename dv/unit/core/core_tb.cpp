@@ -32,6 +32,11 @@ constexpr int kTIssue = 432;
 constexpr int kCWait = 128;
 constexpr int kGMax = 384;
 constexpr int kTags = 8;
+// Sizes of the core's queues
+constexpr int kOutstanding = 32;
+constexpr int kRouteDepth = 32;
+constexpr int kNearDepth = 16;
+constexpr int kArrivingDepth = 32;
 
 // Packed layouts of the package structs, least significant field first
 constexpr int kRowSynW = 45;
@@ -103,6 +108,10 @@ struct CaseConfig {
   int64_t hold_set = -1;
   int hold_from = 0;
   int hold_to = 0;
+  // Lane ready of the store held low as the router sees it, from s + lane_hold_from to
+  // s + lane_hold_to of every period, over all lanes and a random half of them in turn
+  int lane_hold_from = -1;
+  int lane_hold_to = -1;
   // Expectations beyond bit-exactness
   bool expect_veto_frozen = false;
   bool expect_veto_crossing = false;
@@ -113,6 +122,8 @@ struct CaseConfig {
   bool expect_overrun = false;
   bool report_gating = false;
   double min_gated = 0.0;
+  bool expect_router_full = false;  // the router holds OUTSTANDING groups at some point
+  int min_near_peak = 0;            // some near queue reaches this level
 };
 
 struct CaseResult {
@@ -124,6 +135,8 @@ struct CaseResult {
   uint64_t flagged_rows = 0;
   int near_peak = 0;
   int arriving_peak = 0;
+  int router_peak = 0;
+  uint64_t held_cycles = 0;
   int overruns = 0;
   int latest_issue = 0;  // cycles after the period start
   int late_flips = 0;     // flips into flushed blocks after the flush
@@ -276,6 +289,8 @@ class CoreBench {
   uint64_t hold_start_ = 0;
   uint64_t hold_last_land_ = 0;
   bool hold_overrun_ = false;
+  uint16_t lane_hold_mask_ = 0;
+  int lane_hold_count_ = 0;
 };
 
 void CoreBench::tick() {
@@ -678,6 +693,7 @@ CaseResult CoreBench::run() {
   dut_->veto_passes_i = cfg_.veto_passes;
   dut_->flip_ready_i = 0;
   dut_->flips_idle_i = 1;
+  core_hold_lanes(dut_->rootp, 0);
   for (int i = 0; i < 4; ++i) tick();
   dut_->rst_n = 1;
   tick();
@@ -707,6 +723,18 @@ CaseResult CoreBench::run() {
     for (auto& l : landing_)
       if (l.first > cycle_) pending += l.second;
     dut_->flips_idle_i = pending == 0 && !(dut_->flip_valid_o && dut_->flip_ready_i);
+    if (cfg_.lane_hold_from >= 0 && !periods_.empty()) {
+      const uint64_t phase = cycle_ - periods_.back().start;
+      if (phase == static_cast<uint64_t>(cfg_.lane_hold_from)) {
+        lane_hold_mask_ = 0xffff;
+        if (lane_hold_count_++ % 2) {
+          while (__builtin_popcount(lane_hold_mask_) != 8) lane_hold_mask_ = static_cast<uint16_t>(rng_.below(65536));
+        }
+      }
+      const bool hold = phase >= static_cast<uint64_t>(cfg_.lane_hold_from) && phase < static_cast<uint64_t>(cfg_.lane_hold_to);
+      core_hold_lanes(dut_->rootp, hold ? lane_hold_mask_ : 0);
+      result_.held_cycles += hold;
+    }
     dut_->eval();
 
     take_flips();
@@ -782,6 +810,12 @@ CaseResult CoreBench::run() {
     }
     run_model(cycle_);
 
+    // the router holds no more groups than the issue credit, and its buffer stays within depth
+    const int route_level = core_route_level(dut_->rootp);
+    const int route_groups = route_level + core_route_picking(dut_->rootp);
+    result_.router_peak = std::max(result_.router_peak, route_groups);
+    if (route_level > kRouteDepth || route_groups > kOutstanding) fail("router over its depth");
+
     context_.timeInc(1);
     dut_->clk = 1;
     dut_->eval();
@@ -807,6 +841,9 @@ CaseResult CoreBench::run() {
   if (result_.pass && cfg_.expect_overrun && !hold_overrun_) fail("no overrun");
   result_.near_peak = core_near_peak(dut_->rootp);
   result_.arriving_peak = core_arriving_peak(dut_->rootp);
+  if (result_.near_peak > kNearDepth || result_.arriving_peak > kArrivingDepth) fail("store queue over its depth");
+  if (result_.pass && cfg_.expect_router_full && result_.router_peak < kOutstanding) fail("the router never filled");
+  if (result_.pass && result_.near_peak < cfg_.min_near_peak) fail("the near queues stayed low");
   dut_->final();
   return result_;
 }
@@ -1045,6 +1082,46 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // The store's lane ready, as the router sees it, held low from s + 20 to s + 90 of every
+    // period, over every lane and a random half of them in turn, while decodes keep arriving.
+    // The router fills to the issue credit, and each release sends bursts into the store queues.
+    CaseConfig c;
+    c.name = "lane ready held low in long stretches";
+    c.blocks = 14;
+    c.seed = 47;
+    c.ready_rate = 0.9;
+    c.lane_hold_from = 20;
+    c.lane_hold_to = 90;
+    c.expect_router_full = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
+    cases.push_back(c);
+  }
+
+  {
+    // Ten groups of set 4 (columns 32 to 191 of B_3) each correct three bits in every column,
+    // in rows that put 24 updates with distinct entries into lane 7 and 24 into lane 8 of set
+    // 3. Each such group leaves the router in six waves of four updates a lane, so the near
+    // queues of those lanes keep taking pushes after their ready falls. Lane ready is also
+    // held low in every period from s + 20 to s + 120, which gathers the groups into bursts.
+    CaseConfig c;
+    c.name = "bursts of four distinct updates a cycle into two lanes";
+    c.blocks = 9;
+    c.lane_hold_from = 20;
+    c.lane_hold_to = 120;
+    c.min_near_peak = 9;
+    c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b != 3) return;
+      for (int group = 2; group < 12; ++group)
+        for (int i = 0; i < 16; ++i)
+          for (int k = 0; k < 3; ++k) {
+            const int lane = i < 8 ? 7 : 8;
+            m.flip(16 * (3 * (i % 8) + k) + lane, 16 * group + i);
+          }
+    };
+    cases.push_back(c);
+  }
+
   int passed = 0, failed = 0;
   const char* only = std::getenv("CORE_CASE");
   int index = 0;
@@ -1082,11 +1159,12 @@ int main(int argc, char** argv) {
       r.why = "decoders gated for only " + std::to_string(gated);
     }
     std::printf("%s  %s: %llu cycles, %llu flips, %d rows flagged, vetoes frozen %d crossing %d status %d, "
-                "groups %d, gated %.1f%%, peak queues %d near %d arriving, latest issue s+%d\n",
+                "groups %d, gated %.1f%%, peak queues %d near %d arriving %d router, latest issue s+%d\n",
                 r.pass ? "PASS" : "FAIL", c.name.c_str(), static_cast<unsigned long long>(r.cycles),
                 static_cast<unsigned long long>(r.flips), static_cast<int>(r.flagged_rows), r.totals.veto_frozen,
                 r.totals.veto_crossing, r.totals.veto_status, r.totals.groups_issued, 100.0 * gated, r.near_peak,
-                r.arriving_peak, r.latest_issue);
+                r.arriving_peak, r.router_peak, r.latest_issue);
+    if (c.lane_hold_from >= 0) std::printf("      lane ready held low in %llu cycles\n", static_cast<unsigned long long>(r.held_cycles));
     if (c.flush_block >= 0 || c.reset_block >= 0)
       std::printf("      %d flips of decodes in flight went to flushed blocks\n", r.late_flips);
     if (!r.pass) std::printf("      %s\n", r.why.c_str());
