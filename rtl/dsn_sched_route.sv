@@ -1,9 +1,10 @@
 // Crossing-update router. Each accepted flip of a group changes one component of set j-1 or
 // j+1 by a value that depends only on the decoding component and the half. On the way in,
-// every flip gets its target lane and entry and its rank among the flips of its lane, and the
-// group waits in a buffer or goes straight into the pick register. There each lane sends one
-// wave of up to four updates a cycle (rank div four, on port rank mod four) while its queue in
-// the store is ready, and the group is done once every lane has sent its last wave.
+// every flip gets its target lane and entry and its rank among the flips of its lane. A group
+// is picked at once when the router is idle, and otherwise waits in a buffer and then in the
+// pick register. Each lane sends one wave of up to four updates a cycle (rank div four, on
+// port rank mod four) while its queue in the store is ready, and the group is done once every
+// lane has sent its last wave.
 module dsn_sched_route #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned DEPTH = 8,
@@ -66,6 +67,7 @@ module dsn_sched_route #(
     logic                            has_prev;
     logic                            has_next;
     logic [GROUP_W-1:0]              group;
+    logic [UPDATES-1:0]              offered;
     logic [UPDATES-1:0]              valid;
     logic [UPDATES-1:0]              column_half;
     logic [UPDATES-1:0][LANE_W-1:0]  lane;
@@ -75,14 +77,13 @@ module dsn_sched_route #(
     logic [LANES-1:0][WAVE_W-1:0]    waves;
   } entry_t;
 
-  // Targets and ranks on the way in. The vetoes come late in the cycle, so ranks count the
-  // flips that the decoders offer, and the vetoes only clear valid bits. A vetoed flip leaves
-  // its port empty for one wave. A flip's rank is a popcount of pairwise lane compares, so
-  // no count runs through the flips in order.
+  // Targets and ranks on the way in. The vetoes come late in the cycle, so ranks and picks
+  // follow the flips that the decoders offer, and the vetoes only clear valid bits. A vetoed
+  // flip leaves its port empty for one wave. A flip's rank is a popcount of pairwise lane
+  // compares, so no count runs through the flips in order.
   entry_t incoming;
 
   always_comb begin
-    logic [UPDATES-1:0] offered;
     incoming           = '0;
     incoming.slot      = result_i.slot;
     incoming.prev_slot = result_i.prev_slot;
@@ -107,7 +108,7 @@ module dsn_sched_route #(
         target = column_half ? position : position - COMP_POS_W'(BLOCK_SIZE);
         // a set that has no slot takes no crossing update
         has_set = column_half ? result_i.has_prev : result_i.has_next;
-        offered[index] = offered_i[lane][flip] && has_set;
+        incoming.offered[index] = offered_i[lane][flip] && has_set;
         incoming.valid[index] = result_i.flip_valid[lane][flip] && has_set;
         incoming.column_half[index] = column_half;
         incoming.lane[index] = target[LANE_W-1:0];
@@ -120,7 +121,7 @@ module dsn_sched_route #(
       logic [COUNT_W-1:0] rank;
       earlier = '0;
       for (int unsigned other = 0; other < index; other++) begin
-        earlier[other] = offered[other] && incoming.lane[other] == incoming.lane[index];
+        earlier[other] = incoming.offered[other] && incoming.lane[other] == incoming.lane[index];
       end
       rank = count_ones(earlier);
       incoming.port[index] = rank[PORT_W-1:0];
@@ -130,32 +131,29 @@ module dsn_sched_route #(
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [UPDATES-1:0] in_lane;
       for (int unsigned index = 0; index < UPDATES; index++) begin
-        in_lane[index] = offered[index] && incoming.lane[index] == LANE_W'(lane);
+        in_lane[index] = incoming.offered[index] && incoming.lane[index] == LANE_W'(lane);
       end
       incoming.waves[lane] = WAVE_W'((count_ones(in_lane) + COUNT_W'(UPD_PORTS - 1)) >> PORT_W);
     end
   end
 
-  // Pick register state
-  logic pick_valid_q  /*verilator public_flat_rd*/;
-  logic pop;
-  logic pick_free;
-
-  assign pick_free = !pick_valid_q || pop;
-
-  // Group buffer. A group goes straight into the pick register when the buffer is empty and
-  // the register is free.
+  // Group buffer. An arriving group is picked at once when the buffer and the pick register
+  // are empty, and goes straight into the pick register when only the buffer is.
+  logic                 pick_valid_q  /*verilator public_flat_rd*/;
+  logic                 pop;
   entry_t [  DEPTH-1:0] buffer_q;
   logic   [  PTR_W-1:0] read_q;
   logic   [  PTR_W-1:0] write_q;
   logic   [LEVEL_W-1:0] level_q  /*verilator public_flat_rd*/;
+  logic                 direct;
   logic                 bypass;
   logic                 push;
   logic                 load;
 
-  assign bypass = result_i.valid && level_q == '0 && pick_free;
-  assign push   = result_i.valid && !bypass;
-  assign load   = level_q != '0 && pick_free;
+  assign direct = result_i.valid && level_q == '0 && !pick_valid_q;
+  assign bypass = result_i.valid && level_q == '0 && pick_valid_q && pop;
+  assign push   = result_i.valid && !direct && !bypass;
+  assign load   = level_q != '0 && (!pick_valid_q || pop);
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -175,13 +173,14 @@ module dsn_sched_route #(
     end
   end
 
-  // The next group and its deltas, found one cycle before its pick
+  // The next group with its deltas
   typedef struct packed {
     slot_t                          slot;
     slot_t                          prev_slot;
     slot_t                          next_slot;
     logic                           has_prev;
     logic                           has_next;
+    logic [UPDATES-1:0]             offered;
     logic [UPDATES-1:0]             valid;
     logic [UPDATES-1:0][LANE_W-1:0] lane;
     logic [UPDATES-1:0][PORT_W-1:0] port;
@@ -193,7 +192,7 @@ module dsn_sched_route #(
   entry_t next_group;
   pick_t  next_pick;
 
-  assign next_group = load ? buffer_q[read_q] : incoming;
+  assign next_group = (level_q != '0) ? buffer_q[read_q] : incoming;
 
   always_comb begin
     next_pick           = '0;
@@ -202,6 +201,7 @@ module dsn_sched_route #(
     next_pick.next_slot = next_group.next_slot;
     next_pick.has_prev  = next_group.has_prev;
     next_pick.has_next  = next_group.has_next;
+    next_pick.offered   = next_group.offered;
     next_pick.valid     = next_group.valid;
     next_pick.lane      = next_group.lane;
     next_pick.port      = next_group.port;
@@ -219,9 +219,12 @@ module dsn_sched_route #(
     end
   end
 
-  // Pick. Lane readiness is sampled a cycle before the pick and the updates leave from
-  // registers a cycle after it, which the store covers with two cycles of margin on its ready.
+  // Pick, from the register or from the arriving group. Lane readiness is sampled a cycle
+  // before the pick and the updates leave from registers a cycle after it, which the store
+  // covers with two cycles of margin on its ready.
   pick_t                                         pick_q;
+  pick_t                                         current;
+  logic                                          current_valid;
   logic  [LANES-1:0][   WAVE_W-1:0]              wave_q;
   logic  [LANES-1:0]                             ready_q;
   logic  [LANES-1:0]                             send;
@@ -231,28 +234,32 @@ module dsn_sched_route #(
   upd_t  [LANES-1:0][UPD_PORTS-1:0]              upd_d;
   upd_t  [LANES-1:0][UPD_PORTS-1:0]              upd_q;
 
+  assign current       = direct ? next_pick : pick_q;
+  assign current_valid = direct || pick_valid_q;
+
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic more;
-      more = pick_valid_q && wave_q[lane] < pick_q.waves[lane];
+      more = current_valid && wave_q[lane] < current.waves[lane];
       send[lane] = more && ready_q[lane];
-      finish[lane] = !more || (send[lane] && wave_q[lane] + WAVE_W'(32'd1) == pick_q.waves[lane]);
+      finish[lane] = !more || (send[lane] && wave_q[lane] + WAVE_W'(32'd1) == current.waves[lane]);
     end
   end
 
-  assign pop = pick_valid_q && finish == '1;
+  assign pop = current_valid && finish == '1;
 
-  // Each output port is an AND-OR over the flips that chose it
+  // Each output port is an AND-OR over the flips that chose it. The valid bit comes from the
+  // accepted flips alone, which arrive last.
   always_comb begin
     chosen = '0;
     for (int unsigned index = 0; index < UPDATES; index++) begin
       logic [LANE_W-1:0] lane;
-      lane = pick_q.lane[index];
-      if (pick_q.valid[index] && send[lane] && pick_q.wave[index] == wave_q[lane]) begin
-        chosen[lane][pick_q.port[index]][index] = 1'b1;
+      lane = current.lane[index];
+      if (current.offered[index] && send[lane] && current.wave[index] == wave_q[lane]) begin
+        chosen[lane][current.port[index]][index] = 1'b1;
       end
       for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
-        update_bits[bit_index][index] = pick_q.update[index][bit_index];
+        update_bits[bit_index][index] = current.update[index][bit_index];
       end
     end
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -260,12 +267,13 @@ module dsn_sched_route #(
         for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
           upd_d[lane][port][bit_index] = |(chosen[lane][port] & update_bits[bit_index]);
         end
+        upd_d[lane][port].valid = |(chosen[lane][port] & current.valid);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load || bypass) begin
+    if (load || bypass || (direct && !pop)) begin
       pick_q <= next_pick;
     end
   end
@@ -277,7 +285,7 @@ module dsn_sched_route #(
       ready_q      <= '0;
       upd_q        <= '0;
     end else begin
-      pick_valid_q <= load || bypass || !pick_free;
+      pick_valid_q <= load || bypass || (current_valid && !pop);
       ready_q      <= lane_ready_i;
       upd_q        <= upd_d;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -304,10 +312,10 @@ module dsn_sched_route #(
       done_has_next_q <= 1'b0;
     end else begin
       done_q          <= pop;
-      done_prev_q     <= pick_q.prev_slot;
-      done_next_q     <= pick_q.next_slot;
-      done_has_prev_q <= pick_q.has_prev;
-      done_has_next_q <= pick_q.has_next;
+      done_prev_q     <= current.prev_slot;
+      done_next_q     <= current.next_slot;
+      done_has_prev_q <= current.has_prev;
+      done_has_next_q <= current.has_next;
     end
   end
 
@@ -366,7 +374,7 @@ module dsn_sched_route #(
   always_comb begin
     assert_group_flips = 0;
     for (int unsigned index = 0; index < UPDATES; index++) begin
-      if (pick_q.valid[index]) assert_group_flips++;
+      if (current.valid[index]) assert_group_flips++;
     end
   end
 
@@ -379,7 +387,7 @@ module dsn_sched_route #(
   always_comb begin
     assert_neighbours = 1'b1;
     for (int unsigned index = 0; index < UPDATES; index++) begin
-      if (pick_valid_q && pick_q.valid[index] && pick_q.update[index].slot == pick_q.slot) begin
+      if (current_valid && current.valid[index] && current.update[index].slot == current.slot) begin
         assert_neighbours = 1'b0;
       end
     end
