@@ -99,20 +99,27 @@ Crossing updates go back to the store through a router (``dsn_sched_route``).
 On the way in, every flip of a decoded group gets its target lane and entry
 and its rank among the flips that the decoders offer for the same lane. The
 rank is a popcount of pairwise lane compares, so no count runs through the 48
-flips in order. The group then waits in a buffer of ``OUTSTANDING`` entries,
-or goes straight into the pick register when the buffer is empty, and the
-crossing deltas are looked up on that move. A flip's wave is its rank divided
-by four and its port is the rank modulo four. Each lane sends its next wave in
-every cycle in which its queue is ready, and the group is done once every lane
-has sent its last wave, so a group with at most four flips in each lane
-leaves in one cycle. The vetoes come late in the cycle and only clear valid
-bits, so a vetoed flip leaves its port empty for one wave.
+flips in order. A flip's wave is its rank divided by four and its port is the
+rank modulo four. Each lane sends its next wave in every cycle in which its
+queue is ready, and the group is done once every lane has sent its last wave,
+so a group with at most four flips in each lane leaves in one cycle. The
+vetoes come late in the cycle and only clear valid bits, so a vetoed flip
+leaves its port empty for one wave.
 
-The router samples each lane's ready a cycle before the pick and registers
-the updates and the done pulse, so an update can reach the store two cycles
-after the ready it was sent on. Each store queue therefore gives its ready
-from a register, and only while it has room for three cycles of four updates.
-No combinational path runs from the store through the router and back.
+When the router is idle, an arriving group is picked in the cycle it arrives.
+Otherwise it waits in a buffer of ``OUTSTANDING`` entries and then in a pick
+register, and its crossing deltas are looked up on the way into that
+register. The updates and the done pulse leave from registers. Picking at
+once keeps the drain before a dependent set as short as it was with
+unregistered updates, which the four-pass schedule needs at the operating
+point (the last issue of a busy period comes within a few cycles of
+T_ISSUE).
+
+The router samples each lane's ready a cycle before the pick, so an update
+can reach the store two cycles after the ready it was sent on. Each store
+queue therefore gives its ready from a register, and only while it has room
+for three cycles of four updates. No combinational path runs from the store
+through the router and back.
 
 The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots
