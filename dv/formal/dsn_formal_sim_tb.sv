@@ -95,7 +95,7 @@ module dsn_formal_sim_tb;
   logic                                                     departure_arrival;
 
   dsn_store_queue_props #(
-      .DEPTH  (8),
+      .DEPTH  (16),
       .ENTRY_W(2),
       .VALUE_W(1)
   ) u_store_queue (
@@ -175,7 +175,7 @@ module dsn_formal_sim_tb;
   logic [dsn_sched_pkg::SLOTS-1:0] store_slot_busy;
 
   dsn_syndrome_store_props #(
-      .QUEUE_DEPTH(8),
+      .QUEUE_DEPTH(16),
       .ROWS_DRIVEN(2)
   ) u_store (
       .clk            (clk),
@@ -206,6 +206,19 @@ module dsn_formal_sim_tb;
       .lane_ready_o   (store_lane_ready),
       .slot_busy_o    (store_slot_busy)
   );
+
+  // Lanes take updates up to two cycles after they last showed ready
+  logic [STORE_LANES-1:0][1:0] store_ready_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_ready_history <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < STORE_LANES; lane++) begin
+        store_ready_history[lane] <= {store_ready_history[lane][0], store_lane_ready[lane]};
+      end
+    end
+  end
 
   // Slots cleared since reset, whose entries are known
   logic [dsn_sched_pkg::SLOTS-1:0] store_cleared;
@@ -246,7 +259,8 @@ module dsn_formal_sim_tb;
     touched = '0;
     for (int unsigned lane = 0; lane < STORE_LANES; lane++) begin
       for (int unsigned port = 0; port < STORE_PORTS; port++) begin
-        store_upd_valid[lane][port] = store_lane_ready[lane] && $urandom_range(5) == 0;
+        store_upd_valid[lane][port] = (store_lane_ready[lane] || store_ready_history[lane] != '0)
+            && $urandom_range(5) == 0;
         store_upd_slot[lane][port] =
             dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
         store_upd_entry[lane][port] = STORE_GROUP_W'($urandom);

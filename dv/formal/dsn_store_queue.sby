@@ -14,7 +14,7 @@ smtbmc bitwuzla
 read_slang -D FORMAL --top dsn_store_queue_props dsn_fec_pkg.sv dsn_gf_tables_pkg.sv dsn_sched_pkg.sv dsn_store_merge.sv dsn_store_queue.sv dsn_store_queue_props.sv \
 target_first: -G WATCH_SLOT=0 -G WATCH_ENTRY=0 \
 target_last: -G WATCH_SLOT=4 -G WATCH_ENTRY=3 \
--G DEPTH=8 -G INVARIANTS=1
+-G DEPTH=16 -G INVARIANTS=1
 prep -top dsn_store_queue_props
 
 [files]

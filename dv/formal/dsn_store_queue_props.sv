@@ -4,7 +4,7 @@
 // pushed to it and of every value popped for it: the two must agree whenever its set is idle.
 // The watched target is free and fixed after reset, so the proof holds for every target.
 module dsn_store_queue_props #(
-    parameter int unsigned DEPTH = 8,
+    parameter int unsigned DEPTH = 16,
     parameter int unsigned ENTRY_W = 2,
     parameter int unsigned VALUE_W = 1,
     // Queue invariants for an induction, left out of a bounded run
@@ -36,6 +36,7 @@ module dsn_store_queue_props #(
     logic [VALUE_W-1:0] value;
   } upd_t;
 
+  logic                 queue_ready;
   upd_t [UPD_PORTS-1:0] push;
   upd_t [UPD_PORTS-1:0] merged;
   upd_t                 pop;
@@ -66,11 +67,24 @@ module dsn_store_queue_props #(
       .clk        (clk),
       .rst_n      (rst_n),
       .push_i     (merged),
-      .ready_o    (ready_o),
+      .ready_o    (queue_ready),
       .pop_o      (pop),
       .slot_busy_o(slot_busy),
       .level_o    (level)
   );
+
+  // The store may push up to two cycles after the queue last showed ready
+  logic [1:0] ready_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_history <= '0;
+    end else begin
+      ready_history <= {ready_history[0], queue_ready};
+    end
+  end
+
+  assign ready_o = queue_ready || ready_history != '0;
 
   function automatic logic watched(upd_t upd);
     return upd.valid && upd.slot == watch_slot_i && upd.entry == watch_entry_i;
@@ -241,6 +255,10 @@ module dsn_store_queue_props #(
         held_count_p : assert (u_queue.slot_count_q[watch_slot_i] == held_count);
         pointers_p : assert (PTR_W'(u_queue.tail_q - u_queue.head_q) == PTR_W'(level));
         reach_p : assert (32'(busy_wait) + 32'(reach) <= DEPTH);
+        ready_p :
+        assert (queue_ready == (32'(level) <= DEPTH - 3 * UPD_PORTS)
+              && (!ready_history[0] || 32'(level) <= DEPTH - 2 * UPD_PORTS)
+              && (!ready_history[1] || 32'(level) <= DEPTH - UPD_PORTS));
       end
     end
   end

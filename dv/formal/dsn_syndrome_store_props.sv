@@ -4,7 +4,7 @@
 // cleared. Whenever no update for its set is queued, the stored state must equal that sum.
 // The watched slot and component are free and fixed after reset, so this holds for all.
 module dsn_syndrome_store_props #(
-    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned QUEUE_DEPTH = 16,
     // Arrival rows driven per cycle, the other inputs of the port stay idle
     parameter int unsigned ROWS_DRIVEN = 2,
     // Queue invariants for an induction, left out of a bounded run
@@ -376,6 +376,19 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     end
   end
 
+  // The scheduler may send updates up to two cycles after a lane last showed ready
+  logic [LANES-1:0][1:0] ready_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_history <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        ready_history[lane] <= {ready_history[lane][0], lane_ready_o[lane]};
+      end
+    end
+  end
+
   // What the scheduler promises the store
   always_comb begin
     if (first_cycle) begin
@@ -409,7 +422,7 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       end
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
         if (upd_valid_i[lane][port]) begin
-          assume (lane_ready_o[lane]);
+          assume (lane_ready_o[lane] || ready_history[lane] != '0);
           assume (upd_slot_i[lane][port] < SLOT_W'(SLOTS));
         end
       end
