@@ -15,17 +15,17 @@ FORMAL_PROOFS := \
 	bch_decoder.decode_formal \
 	tx_client_fifo.depth_8 \
 	store_queue.target_first \
-	store_queue.target_last \
 	syndrome_store.bounded_first \
 	window_rmw.small \
 	window_departure.latency_64 \
 	window_departure.latency_100 \
 	window_departure.latency_127
 
-# Proofs too slow for the formal target: the production-size decoder, the unbounded store
-# proofs, and the queue and departure proofs with their target or latency left free
+# Proofs too slow for the formal target: the production-size decoder, the second store queue
+# target, the unbounded store proofs, and the queue and departure proofs left free
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
+	store_queue.target_last \
 	store_queue.target_free \
 	syndrome_store.target_first \
 	syndrome_store.target_last \
