@@ -151,3 +151,6 @@ equiv:
 
 # Simulator command for the formal wrappers' concurrent assertions: file list, top, seed
 sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
+
+# Top-level testbench in the simulator
+include tools/sim.mk

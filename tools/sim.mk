@@ -1,0 +1,22 @@
+# Top-level testbench in Poppy, through its Verilator-compatible flow. The testbench
+# variables come from dv/tb/tb.mk, which is read later, so they appear in recipes only.
+# SIM_TB_CONFIG is full or lite.
+
+SIM_TB_CONFIG ?= full
+SIM_TB_DIR    ?= $(BUILD)/sim_tb/$(SIM_TB_CONFIG)
+SIM_TB_BIN     = $(SIM_TB_DIR)/Vdsn_fec
+SIM_TB_FLAGS   = $(if $(filter lite,$(SIM_TB_CONFIG)),+define+DSN_LITE -CFLAGS -DDSN_LITE -f $(RTL_LITE_F),-f $(RTL_F))
+
+.PHONY: tb-build-sim test-top-sim
+
+tb-build-sim:
+	rm -rf $(SIM_TB_DIR)
+	mkdir -p $(SIM_TB_DIR)
+	$(POPPY) verilate $(TB_VERILATOR_FLAGS) --Mdir $(SIM_TB_DIR) $(SIM_TB_FLAGS) \
+		$(abspath $(TB_CPP) $(TB_MODEL_CPP))
+	$(MAKE) -C $(SIM_TB_DIR) -f Vdsn_fec.mk -j$(JOBS) $(if $(SIM_OBJCACHE),OBJCACHE=$(SIM_OBJCACHE)) Vdsn_fec
+
+# The CI set, with the known-issue list of the Verilator runs
+test-top-sim: tb-build-sim
+	@$(call tb_timed,simulator run,($(SIM_TB_BIN) --ci $(TB_RUN_FLAGS) \
+		| tee $(SIM_TB_DIR)/ci.log; exit $${PIPESTATUS[0]}))
