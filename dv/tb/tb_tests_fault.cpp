@@ -1,10 +1,79 @@
 // Top-level tests: tests aimed at single faults
+#include <cstdio>
+
 #include "tb_test_util.h"
 
 namespace tb {
 
+namespace {
+
+// Transmit line across the multiframe boundary, bit-exact against the transmit model. After
+// reset only the first block is a chain start, so a second multiframe must not start one.
+void test_tx_multiframe(Result& r, const RunOptions& o) {
+  const uint64_t frames = dsn::kMfFrames + 6;
+  Bench b(r, o, (frames + 40) * kFrame * 3);
+  b.feed_rx_line = false;
+  Setup s;
+  s.model = false;
+  s.client_rate = 0.9;
+  start(b, s);
+  run_frames(b, frames);
+
+  const auto& log = b.tx.frame_log();
+  r.check(b.tx.frames() >= frames, "only %llu frames checked", static_cast<unsigned long long>(b.tx.frames()));
+  int wrong = 0;
+  for (size_t i = 0; i < log.size(); ++i) wrong += log[i].mfas != static_cast<int>(i % dsn::kMfFrames);
+  r.check(wrong == 0, "%d frames with MFAS out of sequence", wrong);
+  r.note("tx: %llu frames bit-exact, %llu payload words, %llu fill words",
+         static_cast<unsigned long long>(b.tx.frames()), static_cast<unsigned long long>(b.tx.payload_words()),
+         static_cast<unsigned long long>(b.tx.fill_words()));
+}
+
+// Far-end restart at MFAS 0 with the frame where the old one was. The receiver stays in
+// frame, so only the MFAS mismatches can take the multiframe lock away. Only the status and
+// interrupt registers are checked here.
+void test_mf_lock_loss(Result& r, const RunOptions& o) {
+  Bench b(r, o, 90 * kFrame * 4);
+  b.check_latency_rule = false;
+  Setup s;
+  s.model = false;
+  start(b, s);
+  run_frames(b, 12);
+  uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked before the restart: STATUS 0x%02x", status);
+  b.write(DSN_REG_IRQ_STATUS, DSN_IRQ_ALL_MASK);
+
+  stop_tx_at_frame_boundary(b);
+  b.run(20);
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.write(DSN_REG_CTRL, 0);
+  b.run(8);
+  b.tx_ready = Pattern::always();
+
+  // Five mismatches take the lock away, and two frames in sequence bring it back
+  bool lost = false;
+  for (uint64_t waited = 0; waited < 12 * kFrame && !lost; waited += 64) {
+    b.run(64);
+    lost = !(b.read(DSN_REG_STATUS) & DSN_STATUS_MF_LOCKED_MASK);
+  }
+  r.check(lost, "multiframe lock not lost within 12 frames of the restart");
+  run_frames(b, 8);
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  r.check(irq & DSN_IRQ_MF_LOST_MASK, "IRQ_STATUS.MF_LOST not set: 0x%03x", irq);
+  r.check(!(irq & DSN_IRQ_OOF_MASK), "OOF raised although the frame position did not change: 0x%03x", irq);
+  status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked again: STATUS 0x%02x", status);
+}
+
+}  // namespace
+
 const std::vector<TestCase>& fault_test_cases() {
-  static const std::vector<TestCase> cases = {};
+  static const std::vector<TestCase> cases = {
+      {"tx_multiframe", test_tx_multiframe, Set::kCi},
+      {"mf_lock_loss", test_mf_lock_loss, Set::kCi},
+  };
   return cases;
 }
 
