@@ -26,8 +26,13 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 CAUGHT = {"killed", "equivalent", "waived"}
 STICKY = {"equivalent", "waived"}
 
-# The top-level test builds its models inside its own recipe, so its build step is named here
-BUILD_STEPS = {"test-top": ["tb-build"]}
+# A top-level row names the build and its tests (test-top-lite:NAME,NAME). Its copy gets
+# that one testbench build, and only those tests run.
+TOP_CONFIGS = {"test-top-lite": "lite", "test-top-full": "full"}
+CACHE = WORK / "ccache"
+
+# Simulator of the top-level builds, set from the command line
+SIMULATOR = ["sim"]
 
 # Top-level folders that a copy leaves out
 SKIPPED = {"build", ".git"}
@@ -93,14 +98,32 @@ def run(command, cwd, log, timeout):
 
 def build_step(test, tree):
     """Make targets that build a test without running it."""
-    if test in BUILD_STEPS:
-        return BUILD_STEPS[test]
     database = subprocess.run(["make", "-pq", test], cwd=tree, capture_output=True, text=True,
                               env=clean_environment()).stdout
     match = re.search(r"^" + re.escape(test) + r":(?!=)(.*)$", database, re.MULTILINE)
     if not match:
         sys.exit(f"no make rule for {test}")
     return match.group(1).split()
+
+
+def split_test(row):
+    """Make target of a row's test and the top-level test names it gives."""
+    target, _, names = row["test"].partition(":")
+    return target, [name for name in re.split(r"[,\s]+", names) if name]
+
+
+def is_top(row):
+    return split_test(row)[0] in TOP_CONFIGS
+
+
+def top_verdict(log, names):
+    """Outcome of a top-level run from its log: every named test passed, or which failed."""
+    text = Path(log).read_text()
+    passed = {name for name in names if re.search(r"^PASS " + re.escape(name) + r" ", text, re.M)}
+    failed = [name for name in names
+              if re.search(r"^FAIL " + re.escape(name) + r":", text, re.M)
+              and not re.search(r"^KNOWN " + re.escape(name) + r":", text, re.M)]
+    return passed, failed
 
 
 def squeeze(text):
@@ -147,17 +170,39 @@ def apply(copy, row):
     return "applied", where + 1
 
 
-def baseline(test, timeout):
-    copy = WORK / "baseline" / test
-    log = WORK / f"baseline-{test}.log"
+def top_steps(config, names, build_jobs):
+    build = ["make", "mutant-tb", f"MUTANT_TB_CONFIG={config}", f"JOBS={build_jobs}",
+             f"MUTANT_CACHE_DIR={CACHE}", f"MUTANT_SIM={SIMULATOR[0]}"]
+    run_top = ["make", "mutant-top", f"MUTANT_TB_CONFIG={config}", f"MUTANT_TESTS={' '.join(names)}"]
+    return build, run_top
+
+
+def baseline(target, names, timeout, build_jobs):
+    """Runs a test on an unmodified copy; returns whether it passes, and a note."""
+    label = target
+    copy = WORK / "baseline" / label
+    log = WORK / f"baseline-{label}.log"
     log.unlink(missing_ok=True)
     copy_tree(copy)
-    code = run(["make", test], copy, log, timeout)
+    started = time.time()
+    if target in TOP_CONFIGS:
+        build, run_top = top_steps(TOP_CONFIGS[target], names, build_jobs)
+        code = run(build, copy, log, timeout)
+        if code == 0:
+            code = run(run_top, copy, log, timeout)
+            passed, _ = top_verdict(log, names)
+            missing = [name for name in names if name not in passed]
+            if missing:
+                code = code or 1
+                label += f" ({' '.join(missing)} did not pass)"
+    else:
+        code = run(["make", f"JOBS={build_jobs}", target], copy, log, timeout)
     shutil.rmtree(copy, ignore_errors=True)
-    return code == 0
+    return code == 0, f"{label}, {time.time() - started:.0f} s"
 
 
-def run_row(row, timeout, keep):
+def run_row(row, timeout, keep, build_jobs):
+    """Applies one row to its own copy and runs its test; returns the result and a note."""
     copy = WORK / row["id"]
     log = WORK / f"{row['id']}.log"
     log.unlink(missing_ok=True)
@@ -166,20 +211,40 @@ def run_row(row, timeout, keep):
     if state != "applied":
         shutil.rmtree(copy, ignore_errors=True)
         return state, ""
-    note = "" if line == int(row["line"]) else f"applied at line {line}"
+    notes = [] if line == int(row["line"]) else [f"applied at line {line}"]
+    started = time.time()
 
-    steps = build_step(row["test"], copy)
-    code = run(["make"] + steps, copy, log, timeout)
+    target, names = split_test(row)
+    if target in TOP_CONFIGS:
+        build, run_test = top_steps(TOP_CONFIGS[target], names, build_jobs)
+    else:
+        build = ["make", f"JOBS={build_jobs}"] + build_step(target, copy)
+        run_test = ["make", f"JOBS={build_jobs}", target]
+    code = run(build, copy, log, timeout)
+    built = time.time()
     if code is None:
         result = "timeout"
     elif code != 0:
         result = "not built"
     else:
-        code = run(["make", row["test"]], copy, log, timeout)
-        result = "timeout" if code is None else ("survived" if code == 0 else "killed")
+        code = run(run_test, copy, log, timeout)
+        if code is None:
+            result = "timeout"
+        elif code == 0:
+            result = "survived"
+        elif target not in TOP_CONFIGS:
+            result = "killed"
+        else:
+            # A kill is a failed check, assertion or cycle watchdog of a named test. A run
+            # that ends any other way (a crash, an unknown test) decides nothing.
+            _, failed = top_verdict(log, names)
+            result = "killed" if failed else "error"
+            if failed:
+                notes.append(f"failed {' '.join(failed)}")
+    notes.append(f"build {built - started:.0f} s, run {time.time() - built:.0f} s")
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return result, note
+    return result, ", ".join(notes)
 
 
 def prune(header, rows):
@@ -202,13 +267,17 @@ def main():
     parser.add_argument("--units", default="",
                         help="units whose rows run, by commas or spaces; empty runs every row")
     parser.add_argument("--ids", default="", help="row ids to run, separated by commas or spaces")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once, at most 2")
+    parser.add_argument("--jobs", type=int, default=3, help="mutants run at once, at most 3")
+    parser.add_argument("--build-jobs", type=int, default=2, help="make jobs of each build")
+    parser.add_argument("--simulator", default="sim", choices=["sim", "verilator"],
+                        help="simulator of the top-level builds (MUTANT_SIM)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build or run")
     parser.add_argument("--keep", action="store_true", help="keep the copies of the tree")
     parser.add_argument("--prune", action="store_true",
                         help="only remove the rows whose line is gone, and run nothing")
     args = parser.parse_args()
 
+    SIMULATOR[0] = args.simulator
     header, rows = read_table()
     if args.prune:
         return prune(header, rows)
@@ -218,31 +287,52 @@ def main():
               if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
     if not chosen:
         sys.exit("no rows selected")
-    jobs = max(1, min(args.jobs, 2))
+    failed = False
+    # A top-level row names its tests, and a unit row only its make target
+    for row in chosen:
+        if is_top(row) != bool(split_test(row)[1]):
+            print(f"{row['id']}: not run, its test {row['test']!r} should be "
+                  f"test-top-lite:NAME,... or test-top-full:NAME,... or a unit target", flush=True)
+            failed = True
+    chosen = [row for row in chosen if is_top(row) == bool(split_test(row)[1])]
+
+    jobs = max(1, min(args.jobs, 3))
     WORK.mkdir(parents=True, exist_ok=True)
     copy_tree(SNAPSHOT, ROOT)
-    failed = False
+    started = time.time()
 
-    # The unmodified tree must pass each test first, or its rows mean nothing
-    runnable = []
-    for test in sorted({row["test"] for row in chosen}):
-        started = time.time()
-        if baseline(test, args.timeout):
-            print(f"baseline {test}: passes ({time.time() - started:.0f} s)", flush=True)
-            runnable.append(test)
-        else:
-            print(f"baseline {test}: FAILS on the unmodified tree, its rows were not run "
-                  f"(see build/mutants/baseline-{test}.log)", flush=True)
-            failed = True
-    chosen = [row for row in chosen if row["test"] in runnable]
-
+    # Each test runs on an unmodified copy as well, since a row means nothing when its test
+    # fails there. The baselines run beside the rows, slowest first, and a row counts only
+    # once its baseline has passed.
+    names_of = {}
+    for row in chosen:
+        names_of.setdefault(split_test(row)[0], set()).update(split_test(row)[1])
+    order = sorted(names_of, key=lambda target: target not in TOP_CONFIGS)
     removed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_row, row, args.timeout, args.keep): row for row in chosen}
+        baselines = {pool.submit(baseline, key, sorted(names_of[key]), args.timeout,
+                                 args.build_jobs): key for key in order}
+        ordered = sorted(chosen, key=lambda row: not is_top(row))
+        futures = {pool.submit(run_row, row, args.timeout, args.keep, args.build_jobs): row
+                   for row in ordered}
+        passing = set()
+        for future in concurrent.futures.as_completed(baselines):
+            key = baselines[future]
+            good, note = future.result()
+            if good:
+                print(f"baseline {note}: passes", flush=True)
+                passing.add(key)
+            else:
+                print(f"baseline {note}: FAILS on the unmodified tree, its rows do not count "
+                      f"(see build/mutants/baseline-*.log)", flush=True)
+                failed = True
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             result, note = future.result()
             label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}"
+            if split_test(row)[0] not in passing:
+                print(f"{label}: {result}, not counted as its baseline fails", flush=True)
+                continue
             if result in ("not built", "gone"):
                 reason = "does not build" if result == "not built" else "its line is gone"
                 print(f"{label}: removed from the table, {reason}", flush=True)
@@ -253,11 +343,16 @@ def main():
                       flush=True)
                 failed = True
                 continue
+            if result == "error":
+                print(f"{label}: the run ended without a verdict, see build/mutants/"
+                      f"{row['id']}.log ({note})", flush=True)
+                failed = True
+                continue
             if result == "survived" and row["result"].split(" ")[0] in STICKY:
-                print(f"{label}: survived, recorded as {row['result']}", flush=True)
+                print(f"{label}: survived, recorded as {row['result']} ({note})", flush=True)
             else:
                 row["result"] = result
-                print(f"{label}: {result}{' (' + note + ')' if note else ''}", flush=True)
+                print(f"{label}: {result} ({note})", flush=True)
             if row["result"].split(" ")[0] not in CAUGHT:
                 failed = True
 
@@ -282,7 +377,7 @@ def main():
             key = row["result"].split(" ")[0] or "not run"
             counts[key] = counts.get(key, 0) + 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {summary}; {len(removed)} removed", flush=True)
+    print(f"mutants: {summary}; {len(removed)} removed; {time.time() - started:.0f} s", flush=True)
     return 1 if failed else 0
 
 
