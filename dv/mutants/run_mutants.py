@@ -22,20 +22,31 @@ SNAPSHOT = WORK / "snapshot"
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "result"]
 
-# Results that count as caught, and results kept over a later survival
+# Results that count as caught. A waiver gives its reason after a colon (waived: ...).
 CAUGHT = {"killed", "equivalent", "waived"}
-STICKY = {"equivalent", "waived"}
+
 
 # A top-level row names the build and its tests (test-top-lite:NAME,NAME). Its copy gets
 # that one testbench build, and only those tests run.
 TOP_CONFIGS = {"test-top-lite": "lite", "test-top-full": "full"}
 CACHE = WORK / "ccache"
 
+# Benches whose builds take longest, so their rows start first
+SLOW_TARGETS = {"test-core"}
+
+# Equivalence proofs run in the mutant's copy, whose rtl/ holds the mutant, and read the
+# design from the snapshot beside it (../snapshot/rtl/)
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
+
 # Simulator of the top-level builds, set from the command line
 SIMULATOR = ["sim"]
 
 # Top-level folders that a copy leaves out
 SKIPPED = {"build", ".git"}
+
+
+def kind(result):
+    return re.split(r"[\s:]", result)[0]
 
 
 def read_table():
@@ -110,6 +121,11 @@ def split_test(row):
     """Make target of a row's test and the top-level test names it gives."""
     target, _, names = row["test"].partition(":")
     return target, [name for name in re.split(r"[,\s]+", names) if name]
+
+
+def start_order(target):
+    """Longest builds start first: the decode core's bench, then the top level."""
+    return 0 if target in SLOW_TARGETS else 1 if target in TOP_CONFIGS else 2
 
 
 def is_top(row):
@@ -210,7 +226,7 @@ def run_row(row, timeout, keep, build_jobs):
     state, line = apply(copy, row)
     if state != "applied":
         shutil.rmtree(copy, ignore_errors=True)
-        return state, ""
+        return state, "", None
     notes = [] if line == int(row["line"]) else [f"applied at line {line}"]
     started = time.time()
 
@@ -242,9 +258,18 @@ def run_row(row, timeout, keep, build_jobs):
             if failed:
                 notes.append(f"failed {' '.join(failed)}")
     notes.append(f"build {built - started:.0f} s, run {time.time() - built:.0f} s")
+
+    # A survivor recorded as equivalent keeps that result only while its proof passes
+    if result == "survived" and row["result"].startswith("equivalent"):
+        proved = time.time()
+        code = run(["eqy", "-f", str(PROOFS / f"{row['id']}.eqy"), "-d", "build/eqy"], copy, log,
+                   timeout)
+        result = "proved" if code == 0 else "unproved"
+        notes.append(f"equivalence {'proved' if code == 0 else 'not proved'} in "
+                     f"{time.time() - proved:.0f} s")
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return result, ", ".join(notes)
+    return result, ", ".join(notes), line
 
 
 def prune(header, rows):
@@ -307,12 +332,12 @@ def main():
     names_of = {}
     for row in chosen:
         names_of.setdefault(split_test(row)[0], set()).update(split_test(row)[1])
-    order = sorted(names_of, key=lambda target: target not in TOP_CONFIGS)
+    order = sorted(names_of, key=start_order)
     removed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baselines = {pool.submit(baseline, key, sorted(names_of[key]), args.timeout,
                                  args.build_jobs): key for key in order}
-        ordered = sorted(chosen, key=lambda row: not is_top(row))
+        ordered = sorted(chosen, key=lambda row: start_order(split_test(row)[0]))
         futures = {pool.submit(run_row, row, args.timeout, args.keep, args.build_jobs): row
                    for row in ordered}
         passing = set()
@@ -328,11 +353,14 @@ def main():
                 failed = True
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            result, note = future.result()
+            result, note, line = future.result()
             label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}"
             if split_test(row)[0] not in passing:
                 print(f"{label}: {result}, not counted as its baseline fails", flush=True)
                 continue
+            # The table follows a line that moved, so the next run finds it first time
+            if line:
+                row["line"] = str(line)
             if result in ("not built", "gone"):
                 reason = "does not build" if result == "not built" else "its line is gone"
                 print(f"{label}: removed from the table, {reason}", flush=True)
@@ -348,12 +376,15 @@ def main():
                       f"{row['id']}.log ({note})", flush=True)
                 failed = True
                 continue
-            if result == "survived" and row["result"].split(" ")[0] in STICKY:
+            if result == "proved" or (result == "survived" and row["result"].startswith("waived")):
                 print(f"{label}: survived, recorded as {row['result']} ({note})", flush=True)
+            elif result == "unproved":
+                print(f"{label}: survived and its equivalence proof fails ({note})", flush=True)
+                row["result"] = "survived"
             else:
                 row["result"] = result
                 print(f"{label}: {result} ({note})", flush=True)
-            if row["result"].split(" ")[0] not in CAUGHT:
+            if kind(row["result"]) not in CAUGHT:
                 failed = True
 
     rows = [row for row in rows if row["id"] not in removed]
@@ -374,7 +405,7 @@ def main():
     counts = {}
     for row in rows:
         if row in chosen:
-            key = row["result"].split(" ")[0] or "not run"
+            key = kind(row["result"]) or "not run"
             counts[key] = counts.get(key, 0) + 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"mutants: {summary}; {len(removed)} removed; {time.time() - started:.0f} s", flush=True)
