@@ -418,9 +418,21 @@ The receiver counts the announcements of the frames of *M* that it receives
 in multiframe lock. An announcement byte with four or more bits set votes RS,
 otherwise staircase. At the start of *M* + 1 the receiver applies RS if more
 frames voted RS than staircase, staircase if fewer, and keeps its mode on a
-tie. ``RX_MODE.FORCE`` overrides the vote at the same boundary. After a flush
-or a receive reset the receiver is in staircase mode until a vote says
-otherwise.
+tie. ``RX_MODE.FORCE`` overrides the vote at the same boundary.
+
+After a flush or a receive reset the receive mode is unknown, and nothing is
+decoded in either mode until it is known. It becomes known at the first
+multiframe boundary in lock, where the vote of the frames received since the
+lock decides, or ``RX_MODE.FORCE`` if it is 2 or 3. If ``RX_MODE.FORCE`` is 2
+or 3 in the frame that completes the lock, the mode is known from that frame
+on. A tie leaves the mode unknown until the next boundary. Frames that arrive
+in lock while the mode is unknown are delivered undecoded, every client word
+of them with ``tuser[1]`` set and ``tuser[2]`` clear, and ``STATUS`` bit 4 and
+``RX_MODE`` bit 8 read 0 meanwhile. So a receiver that locks by vote onto a
+running stream delivers the rest of that multiframe undecoded, up to 255
+frames. In staircase mode the first block of the next multiframe is not
+protected either, because the block before it is not whole. A mode that
+becomes known starts no chain.
 
 A switch to staircase starts a chain. On receive, the first staircase block
 pairs with a known-zero block, so its set vetoes any flip in the older half.
@@ -452,12 +464,14 @@ is never changed again.
 *B*\ :sub:`k-d` is protected and not frozen. Set *k* (*d* = 0) is live only
 if *B*\ :sub:`k` is complete by *s* + C_WAIT.
 
-A block is whole when all its words arrived in multiframe lock, in staircase
-mode, with no flush since its first word. A block is protected when it is
-whole and the block before it is whole or is the known-zero block of a chain
-start. So the first whole block after a flush is not protected. No decode
-changes its bits, because flips into it are vetoed, and its words are
-delivered flagged. The block after it is protected.
+A block is whole when all its words arrived in multiframe lock while the
+receive mode was staircase. A block is protected when it is whole, it is
+complete before its first word departs, and the block before it is whole or
+is the known-zero block of a chain start. A flush takes the protection from
+every block that is not frozen at that moment. So the first whole block after
+a flush is not protected. No decode changes its bits, because flips into it
+are vetoed, and its words are delivered flagged. The block after it is
+protected.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
 period start). Each pass decodes the live sets in the order *d* = 2, 0, 3, 1.
@@ -535,14 +549,17 @@ two valid words in three, *L* = 3,561 restores four periods.
 if component *r* of set *j* has nonzero state. No decode changes set *j*
 after the last period in which *B*\ :sub:`j` is decoded, so the flags apply
 to every word of *B*\ :sub:`j`, including words that depart before the period
-start at which it freezes. Column sets never flag data.
+start at which it freezes. Column sets never flag data. Only a block that is
+protected when it freezes has row flags, and only its rows are counted in
+``UNCORR_ROWS``.
 
 RS decoding
 ~~~~~~~~~~~
 
 In RS mode each frame row is decoded when its last word has arrived and its
 corrections are written to the window memory before any of its words departs.
-A frame row is decoded only if all its words arrived in multiframe lock.
+A frame row is decoded only if all its words arrived in multiframe lock while
+the receive mode was RS.
 
 Receive client words
 ~~~~~~~~~~~~~~~~~~~~
@@ -557,6 +574,42 @@ A client word is presented exactly *L* + D_RX cycles after the arrival of the
 frame-aligned word that holds its last byte. D_RX is a constant of the design
 and is readable in ``BUILD.D_RX``. At the default *L* the total, which the
 requirements bound by 2,940 cycles, must hold.
+
+Unprotected words
+~~~~~~~~~~~~~~~~~
+
+A client word without the unprotected flag (``tuser[1]``) has had all the
+decoding that this specification gives its data. One rule sets the flag,
+whatever cut the decoding short, and it is applied when each frame-aligned
+word departs from the window memory. The word departs unprotected when
+
+* it leaves early,
+* the receive mode was unknown when it arrived,
+* in staircase mode, a bit of it lies in a block that is not protected at the
+  departure, or
+* in RS mode, its frame row was not decoded.
+
+A client word is flagged when any frame-aligned word that holds one of its
+bytes departs unprotected. The cases below show the rule at the default *L*.
+
+* Flush. A new frame position, the loss of multiframe lock after a far-end
+  restart at the same position, and a far-end reset all flush the window.
+  Blocks that are frozen at the flush have had all their decoding, so they
+  keep their protection and row flags, and their words that are still in the
+  window leave unflagged. Every other block loses its protection, so its words
+  that depart after the flush are flagged. Words that departed before the
+  flush keep the flags they had.
+* Mode lock. The frames that arrive while the mode is unknown are flagged
+  whole (see `Modes`_).
+* Line stop. When ``rx_line_valid_i`` stays low for a few thousand cycles,
+  the block in mid-arrival starts to depart before it is complete. It is not
+  protected, so every word of it is flagged, also the words that arrive after
+  the stop. The blocks before it were complete and their decoding ended
+  with the last period before the stop, so their words depart during the stop
+  with their row flags and without the unprotected flag. The block after it is
+  protected.
+* RS mode. A frame row that was decoded before a flush keeps its corrections
+  and flags.
 
 Receive client flags
 ~~~~~~~~~~~~~~~~~~~~
@@ -574,8 +627,7 @@ Receive client flags
        bad payload count.
    * - 1
      - unprotected
-     - A bit of the word lies in a block that is not protected, or the word
-       left the window early. In RS mode, the frame row was not decoded.
+     - The word departed unprotected, see `Unprotected words`_
    * - 2
      - RS mode
      - The frame was decoded in RS mode
@@ -800,7 +852,7 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
    * - 7
      - Transmit fill word placed
    * - 8
-     - Receive mode changed
+     - Receive mode changed (``STATUS`` bit 4 changes)
 
 ``irq_o`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
 registered, so it follows the registers by one cycle.
