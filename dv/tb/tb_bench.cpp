@@ -67,6 +67,19 @@ Bench::Bench(Result& result_in, const RunOptions& options_in, uint64_t watchdog_
   top_->rst_n = 0;
   top_->eval();
   start_time_ = now_seconds();
+
+  rx.describe = [this](const ClientOut& expected) {
+    const PayloadPlace* place = history.find(expected.data);
+    if (!place) return std::string(", data differ from every sent client word");
+    const uint64_t frame = place->frame_word / dsn::kFrameWords;
+    const int last_byte = payload_last_frame_byte(place->index);
+    const uint64_t bit = line.stream_bit_of_tx_word(place->frame_word) + 8ull * last_byte;
+    char text[160];
+    std::snprintf(text, sizeof text, ", transmit frame %llu payload word %d, last byte in line word %llu",
+                  static_cast<unsigned long long>(frame), place->index,
+                  static_cast<unsigned long long>(bit / dsn::kWordBits));
+    return std::string(text);
+  };
 }
 
 Bench::~Bench() {

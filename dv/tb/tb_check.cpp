@@ -385,14 +385,19 @@ void RxScoreboard::compare() {
       ++matched_;
     } else {
       ++mismatched_;
-      if (reports_++ < 8) {
+      bool first_of_kind = false;
+      if (e.cycle == s.cycle && e.data == s.data && e.last == s.last)
+        first_of_kind = user_only_[{e.user, s.user}]++ == 0;
+      if (reports_++ < 8 || first_of_kind) {
+        const std::string where = describe ? describe(e) : std::string();
         result_.fail("rx client word %llu: expected cycle %llu last %d user 0x%x, seen cycle %llu last %d user 0x%x, "
-                     "%d data bits differ",
+                     "%d data bits differ%s",
                      static_cast<unsigned long long>(matched_ + mismatched_ - 1),
                      static_cast<unsigned long long>(e.cycle), e.last, e.user,
-                     static_cast<unsigned long long>(s.cycle), s.last, s.user, bit_errors(e.data, s.data));
+                     static_cast<unsigned long long>(s.cycle), s.last, s.user, bit_errors(e.data, s.data),
+                     where.c_str());
       } else if (reports_ == 9) {
-        result_.fail("rx client words: further mismatches counted only");
+        result_.fail("rx client words: further mismatches counted only, but for the first of each tuser pair");
       }
     }
     expected_.pop_front();
@@ -409,6 +414,10 @@ void RxScoreboard::compare() {
 
 void RxScoreboard::finish() {
   compare();
+  for (const auto& pair : user_only_) {
+    result_.note("rx client words with user 0x%x expected and 0x%x seen, data equal: %llu", pair.first.first,
+                 pair.first.second, static_cast<unsigned long long>(pair.second));
+  }
   if (!expected_.empty()) {
     result_.fail("rx client words: %zu expected words never seen, first due in cycle %llu", expected_.size(),
                  static_cast<unsigned long long>(expected_.front().cycle));

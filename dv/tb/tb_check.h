@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <unordered_map>
 #include <unordered_set>
@@ -231,6 +232,10 @@ class RxScoreboard {
   uint64_t flagged(int bit) const { return flagged_[bit]; }
   uint64_t frames() const { return frames_; }
   size_t backlog() const { return expected_.size() + seen_.size(); }
+  // Mismatches that differ in tuser alone, by expected and seen value
+  const std::map<std::pair<int, int>, uint64_t>& user_only() const { return user_only_; }
+  // Where an expected word came from, for mismatch reports
+  std::function<std::string(const ClientOut&)> describe;
 
  private:
   Result& result_;
@@ -241,6 +246,7 @@ class RxScoreboard {
   uint64_t flagged_[4] = {0, 0, 0, 0};
   uint64_t frames_ = 0;
   int reports_ = 0;
+  std::map<std::pair<int, int>, uint64_t> user_only_;
 };
 
 // Independent latency rule and post-FEC payload errors of receive client words
