@@ -394,7 +394,9 @@ frame.
 
 The multiframe is locked when two frames in a row, in frame, carry MFAS values
 *m* and *m* + 1 mod 255 (descrambled, before decoding). When locked, each frame
-is expected to carry one more than the previous one. After 5 mismatches in a
+is expected to carry one more than the previous one, and a frame in lock takes
+its place in the multiframe from the expected value, also when it carries
+another. After 5 mismatches in a
 row the lock is lost, the window is flushed and the lock is sought again, even
 if the frame position has not changed. This catches a far-end restart whose
 new frame start falls on the old position.
@@ -549,9 +551,9 @@ two valid words in three, *L* = 3,561 restores four periods.
 if component *r* of set *j* has nonzero state. No decode changes set *j*
 after the last period in which *B*\ :sub:`j` is decoded, so the flags apply
 to every word of *B*\ :sub:`j`, including words that depart before the period
-start at which it freezes. Column sets never flag data. Only a block that is
-protected when it freezes has row flags, and only its rows are counted in
-``UNCORR_ROWS``.
+start at which it freezes. Column sets never flag data. A block that is not
+protected has no row flags. The flagged rows of a block are counted in
+``UNCORR_ROWS`` when it freezes.
 
 RS decoding
 ~~~~~~~~~~~
