@@ -537,7 +537,8 @@ struct RxStatus {
   bool lof = true;
   bool mf_locked = false;
   int bit_offset = 0;
-  Mode mode = Mode::kStaircase;
+  Mode mode = Mode::kStaircase;  // reads staircase while the mode is unknown
+  bool mode_known = false;
   bool signal_degrade = false;
 };
 

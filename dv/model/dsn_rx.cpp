@@ -150,8 +150,9 @@ struct RxModel::Impl {
   int64_t frame_number = -1;  // global frame index of the current frame when locked
   int64_t frame_base = 0;
 
-  // Mode
+  // Mode, unknown after a flush or a reset until a vote or FORCE gives it
   Mode mode = Mode::kStaircase;
+  bool mode_known = false;
   int votes_rs = 0;
   int votes_sc = 0;
   int64_t chain_start_block = -1;
@@ -175,6 +176,7 @@ struct RxModel::Impl {
     uint64_t first_seq;
     bool in_lock;
     Mode mode;
+    bool mode_known = false;
     int count = -1;  // payload count, read at departure of word 0
     bool bad_count = false;
     bool row_decoded[kFrameRows] = {false, false, false, false};
@@ -184,7 +186,6 @@ struct RxModel::Impl {
     uint64_t last_departure[kFrameWords];
     bool word_early[kFrameWords];
     Word data[kFrameWords];  // departed words
-    bool flushed[kFrameWords];
   };
   std::map<int64_t, FrameRec> frames;
 
@@ -201,6 +202,10 @@ struct RxModel::Impl {
     bool flags_ready = false;
     std::vector<uint8_t> flags;
     bool chain_start = false;
+    bool unknown_mode = false;       // a word arrived while the mode was unknown
+    bool departed_early = false;     // a word departed before the block was complete
+    bool frozen = false;
+    bool retired = false;            // dropped from the window by a flush
   };
   std::map<int64_t, BlockRec> blocks;
   int64_t newest_added = -1;
@@ -237,11 +242,21 @@ struct RxModel::Impl {
 
   // -------------------------------------------------------------------------
 
+  // Frozen blocks keep their protection and row flags. Every other block loses
+  // its protection, and the records stay so that their words still find them.
   void flush() {
     ++counters.flushes;
     if (frame_number >= 0) frame_base = (frame_number / kMfFrames + 2) * kMfFrames;
     window.clear();
-    blocks.clear();
+    for (auto& kv : blocks) {
+      BlockRec& b = kv.second;
+      if (b.retired) continue;
+      b.retired = true;
+      if (b.frozen) continue;
+      b.is_protected = false;
+      b.flags_ready = true;
+      b.flags.assign(kBlockSize, 0);
+    }
     periods.clear();
     newest_added = -1;
     for (StoredWord& w : words) w.flushed = true;
@@ -250,6 +265,7 @@ struct RxModel::Impl {
     mismatches = 0;
     frame_number = -1;
     mode = Mode::kStaircase;
+    mode_known = false;
     votes_rs = votes_sc = 0;
     chain_start_block = -1;
   }
@@ -377,6 +393,7 @@ struct RxModel::Impl {
         fr.first_seq = sw.seq;
         fr.in_lock = true;
         fr.mode = mode;
+        fr.mode_known = mode_known;
         for (int k = 0; k < kFrameWords; ++k) {
           fr.last_departure[k] = 0;
           fr.word_early[k] = false;
@@ -386,7 +403,7 @@ struct RxModel::Impl {
       // RS: a frame row is decoded when its last word has arrived
       for (int r = 0; r < kFrameRows; ++r) {
         const int last = ((r + 1) * kRowBytes - 1) / kWordBytes;
-        if (i == last && fr.mode == Mode::kRs) decode_rs_row(sw.frame, r);
+        if (i == last && fr.mode_known && fr.mode == Mode::kRs) decode_rs_row(sw.frame, r);
       }
     }
   }
@@ -463,22 +480,21 @@ struct RxModel::Impl {
     }
   }
 
-  // Mode decision at the start of a multiframe (or at lock)
+  // Mode decision at the start of a multiframe, and at lock where only FORCE
+  // can make the mode known. A tie keeps the mode, known or not.
   void mode_boundary(bool at_lock) {
     const Mode before = mode;
-    if (!at_lock) {
-      // FORCE values 0 and 1 follow the vote
-      if (force_reg == 2)
-        mode = Mode::kStaircase;
-      else if (force_reg == 3)
-        mode = Mode::kRs;
-      else if (votes_rs > votes_sc)
-        mode = Mode::kRs;
-      else if (votes_rs < votes_sc)
-        mode = Mode::kStaircase;
-      votes_rs = votes_sc = 0;
+    const bool known_before = mode_known;
+    if (force_reg == 2 || force_reg == 3) {
+      mode = force_reg == 3 ? Mode::kRs : Mode::kStaircase;
+      mode_known = true;
+    } else if (!at_lock && votes_rs != votes_sc) {
+      mode = votes_rs > votes_sc ? Mode::kRs : Mode::kStaircase;
+      mode_known = true;
     }
-    if (mode == Mode::kStaircase && before == Mode::kRs && expected_mfas == 0)
+    if (!at_lock) votes_rs = votes_sc = 0;
+    // A switch between known modes starts a chain, a mode that becomes known does not
+    if (known_before && mode == Mode::kStaircase && before == Mode::kRs && expected_mfas == 0)
       chain_start_block = (frame_number / kMfFrames) * kBlocksPerMf;
   }
 
@@ -501,6 +517,7 @@ struct RxModel::Impl {
         last_block = g;
         rec = &blocks[g];
         rec->mode = fr.mode;
+        if (!fr.mode_known) rec->unknown_mode = true;
       }
       if (row == 0 && pl.column == 0) {
         rec->started = true;
@@ -517,32 +534,34 @@ struct RxModel::Impl {
     }
     // Blocks completed by this word join the window in order
     for (auto& kv : blocks) {
-      if (kv.second.complete && !kv.second.in_window && kv.first == newest_added + 1) add_block(kv.first);
-      else if (kv.second.complete && !kv.second.in_window && newest_added < 0) add_block(kv.first);
+      if (kv.second.retired || !kv.second.complete || kv.second.in_window) continue;
+      if (kv.first == newest_added + 1 || newest_added < 0) add_block(kv.first);
     }
   }
 
-  // Whole and protected blocks
-  bool received(int64_t g) const {
+  // Whole blocks: every word in lock while the mode was known to be staircase
+  bool whole(int64_t g) const {
     auto it = blocks.find(g);
-    return it != blocks.end() && it->second.complete && it->second.filled == kBlockBits;
+    if (it == blocks.end()) return false;
+    const BlockRec& b = it->second;
+    return b.complete && b.filled == kBlockBits && !b.unknown_mode && b.mode == Mode::kStaircase;
   }
 
   void add_block(int64_t g) {
     BlockRec& b = blocks[g];
-    const bool staircase = b.mode == Mode::kStaircase;
+    const bool staircase = b.mode == Mode::kStaircase && !b.unknown_mode;
     const bool chain = staircase && g == chain_start_block;
-    const bool previous_ok = chain || (received(g - 1) && blocks[g - 1].mode == Mode::kStaircase);
+    const bool previous_ok = chain || whole(g - 1);
     // A block whose words started leaving before it was complete was never
     // decodable through its row set, so it stays unprotected
-    b.is_protected = staircase && received(g) && previous_ok && !b.flags_ready;
+    b.is_protected = whole(g) && previous_ok && !b.departed_early;
     b.chain_start = chain;
     if (newest_added >= 0 && g != newest_added + 1) throw std::runtime_error("block order");
     window.add_block(g, b.bits, chain, b.is_protected);
     bool flips = b.is_protected;
     window.set_flips_allowed(g, flips);
     // Study option only: the first whole block after a flush takes flips
-    if (staircase && received(g) && !previous_ok && cfg.first_block_column_flips) window.set_flips_allowed(g, true);
+    if (whole(g) && !previous_ok && cfg.first_block_column_flips) window.set_flips_allowed(g, true);
     b.in_window = true;
     newest_added = g;
   }
@@ -572,7 +591,7 @@ struct RxModel::Impl {
     const int64_t k = p.newest;
     // Freezing
     for (auto& kv : blocks) {
-      if (!kv.second.in_window || window.frozen(kv.first)) continue;
+      if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
       if (kv.first <= k - 4 || by_time) freeze_block(kv.first);
     }
@@ -606,11 +625,14 @@ struct RxModel::Impl {
   void freeze_block(int64_t g) {
     window.freeze(g);
     compute_flags(g);
+    BlockRec& b = blocks[g];
+    b.frozen = true;
+    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
   }
 
   // Row flags are taken when the block freezes or when its first word leaves,
-  // whichever comes first; the row set cannot change after either. The
-  // uncorrectable-row count follows the same moment.
+  // whichever comes first, because the row set cannot change after either.
+  // The rows are counted at the freeze.
   void compute_flags(int64_t g) {
     BlockRec& b = blocks[g];
     if (b.flags_ready) return;
@@ -618,7 +640,6 @@ struct RxModel::Impl {
     b.flags.assign(kBlockSize, 0);
     if (!b.in_window || !b.is_protected) return;
     b.flags = window.nonzero_components(g);
-    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
   }
 
   // Corrected ones and zeros go by the bit value just before each flip. The
@@ -697,7 +718,6 @@ struct RxModel::Impl {
     fr.last_departure[w.index] = w.departure;
     fr.word_early[w.index] = w.early;
     fr.data[w.index] = w.data;
-    fr.flushed[w.index] = w.flushed;
     if (w.index == 0) {
       const int count = w.data.byte(8);
       fr.bad_count = count > kPayloadWords;
@@ -727,7 +747,9 @@ struct RxModel::Impl {
       const int u = kSlotsPerFrame * f + s;
       const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
       auto it = blocks.find(g);
-      if (it != blocks.end() && it->second.in_window) compute_flags(g);
+      if (it == blocks.end()) continue;
+      if (!it->second.complete) it->second.departed_early = true;
+      if (it->second.in_window) compute_flags(g);
     }
   }
 
@@ -735,7 +757,7 @@ struct RxModel::Impl {
     const auto& map = payload_maps()[m];
     ClientOut c;
     uint64_t leave_cycle = 0;
-    bool early = false, flushed = false;
+    bool early = false;
     for (int lw = map.first_line_word; lw <= map.last_line_word; ++lw) {
       leave_cycle = std::max(leave_cycle, fr.last_departure[lw]);
       early |= fr.word_early[lw];
@@ -743,15 +765,16 @@ struct RxModel::Impl {
     for (int b = 0; b < kWordBytes; ++b) {
       const int j = payload_frame_byte(m * kWordBytes + b);
       c.data.set_byte(b, fr.data[j / kWordBytes].byte(j % kWordBytes));
-      flushed |= fr.flushed[j / kWordBytes];
     }
     c.cycle = leave_cycle + cfg.d_rx;
     c.last = m == fr.count - 1;
     uint8_t user = 0;
     if (m == 0) user |= kUserFrameStart;
     if (fr.bad_count) user |= kUserUncorrectable;
-    if (early || flushed) user |= kUserUnprotected;
-    if (fr.mode == Mode::kRs) {
+    if (early) user |= kUserUnprotected;
+    if (!fr.mode_known) {
+      user |= kUserUnprotected;
+    } else if (fr.mode == Mode::kRs) {
       user |= kUserRsMode;
       for (int r = map.first_row; r <= map.last_row; ++r) {
         if (!fr.row_decoded[r]) user |= kUserUnprotected;
@@ -835,7 +858,8 @@ RxStatus RxModel::status() const {
   s.lof = impl_->lof;
   s.mf_locked = impl_->mf_locked;
   s.bit_offset = static_cast<int>(impl_->frame_bit % kWordBits);
-  s.mode = impl_->mode;
+  s.mode = impl_->mode_known ? impl_->mode : Mode::kStaircase;
+  s.mode_known = impl_->mode_known;
   s.signal_degrade = impl_->signal_degrade;
   return s;
 }

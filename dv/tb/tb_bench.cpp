@@ -211,6 +211,7 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const c
 
 void Bench::assert_reset() {
   rst_n = false;
+  rx_force = 0;
   top_->rst_n = 0;
   top_->eval();
 }
@@ -295,10 +296,18 @@ void Bench::read_build() {
   latency = (latency_register >> 16) & 0x1FFF;
 }
 
+void Bench::set_rx_force(uint32_t value) {
+  write(DSN_REG_RX_MODE, value);
+  rx_force = value & 3;
+  if (model) model->write_rx_mode_force(static_cast<int>(rx_force));
+}
+
 dsn::RxConfig Bench::rx_config() const {
   dsn::RxConfig config;
   config.latency = latency;
   config.d_rx = d_rx;
+  config.force_mode = rx_force >= 2;
+  config.forced_mode = rx_force == 3 ? Mode::kRs : Mode::kStaircase;
   return config;
 }
 

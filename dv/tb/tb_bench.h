@@ -49,6 +49,8 @@ class Bench {
 
   // Reads BUILD and sets the receive delay
   void read_build();
+  // Writes RX_MODE.FORCE; rx_config() and a running model follow it
+  void set_rx_force(uint32_t value);
   dsn::RxConfig rx_config() const;
   void start_rx_model(const dsn::RxConfig& config);
   void stop_rx_model();
@@ -80,6 +82,7 @@ class Bench {
   uint32_t build = 0;
   uint32_t d_rx = 0;
   uint32_t latency = 2541;
+  uint32_t rx_force = 0;
   bool rs_built = false;
   bool errins_built = false;
 

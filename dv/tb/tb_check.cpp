@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 namespace tb {
@@ -367,6 +368,15 @@ uint64_t LinePath::arrival_of_bit(uint64_t bit) const { return arrivals_.at(bit 
 
 // ---------------------------------------------------------------------------
 
+RxScoreboard::RxScoreboard(Result& result) : result_(result) {
+  const char* path = std::getenv("TB_RX_DUMP");
+  if (path) dump_ = std::fopen(path, "w");
+}
+
+RxScoreboard::~RxScoreboard() {
+  if (dump_) std::fclose(dump_);
+}
+
 void RxScoreboard::expect(const ClientOut& out) { expected_.push_back(out); }
 
 void RxScoreboard::seen(const ClientOut& out) {
@@ -381,6 +391,10 @@ void RxScoreboard::compare() {
     const ClientOut& e = expected_.front();
     const ClientOut& s = seen_.front();
     const bool same = e.cycle == s.cycle && e.data == s.data && e.last == s.last && e.user == s.user;
+    if (dump_) {
+      const std::string where = describe ? describe(e) : std::string();
+      std::fprintf(dump_, "%llu %x %x%s\n", static_cast<unsigned long long>(e.cycle), e.user, s.user, where.c_str());
+    }
     if (same) {
       ++matched_;
     } else {

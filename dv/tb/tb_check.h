@@ -3,6 +3,7 @@
 
 #include <cstdarg>
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
@@ -218,7 +219,9 @@ class LinePath {
 // Receive client words against the receive model, in order, all fields
 class RxScoreboard {
  public:
-  explicit RxScoreboard(Result& result) : result_(result) {}
+  // TB_RX_DUMP names a file that gets every compared word (triage)
+  explicit RxScoreboard(Result& result);
+  ~RxScoreboard();
   void expect(const ClientOut& out);
   void seen(const ClientOut& out);
   void compare();
@@ -247,6 +250,7 @@ class RxScoreboard {
   uint64_t frames_ = 0;
   int reports_ = 0;
   std::map<std::pair<int, int>, uint64_t> user_only_;
+  FILE* dump_ = nullptr;
 };
 
 // Independent latency rule and post-FEC payload errors of receive client words

@@ -74,6 +74,8 @@ Counts run(const std::string& name, StandIn& dut, double ber, const Pattern& lin
   rule.on_word = dut.on_word;
   dsn::RxConfig config;
   config.d_rx = 7;
+  // RX_MODE.FORCE = 2 on a staircase-only link, so that decoding starts at lock
+  config.force_mode = !dut.mode_of_frame;
   rule.set_delay(config.latency + config.d_rx);
   dsn::RxModel reference(config);
   dsn::RxModel receiver(config);

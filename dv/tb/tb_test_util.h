@@ -20,6 +20,8 @@ struct Setup {
   double ber = 0;
   int offset = 0;
   bool model = true;
+  // RX_MODE.FORCE, staircase so that decoding starts at lock; 0 leaves the mode to the vote
+  uint32_t rx_force = 2;
 };
 
 uint64_t frames_scaled(const RunOptions& options, uint64_t frames);
@@ -34,7 +36,7 @@ void check_counters(Result& r, Bench& b);
 uint64_t stream_bit(const Bench& b, int64_t block, int row, int column);
 uint64_t period_start_word(const Bench& b, int64_t block);
 std::map<uint64_t, int> period_lengths(const Bench& b);
-void loop_start(Bench& b, double ber, const Pattern& line = Pattern::always());
+void loop_start(Bench& b, double ber, const Pattern& line = Pattern::always(), uint32_t rx_force = 2);
 void finish_loop(Result& r, Bench& b, bool require_clean);
 void require_rs(const Bench& b);
 void write_mode_at(Bench& b, int frame, uint32_t mode);

@@ -24,6 +24,7 @@ void start(Bench& b, const Setup& s) {
   b.tx_ready = Pattern::never();
   b.power_on();
   b.read_build();
+  b.set_rx_force(s.rx_force);
   b.client.set_pattern(client_pattern(s.client_rate, b.options.seed + 101));
   b.tx_ready = s.tx_ready;
   b.line.set_pattern(s.rx_line);
@@ -159,10 +160,11 @@ std::map<uint64_t, int> period_lengths(const Bench& b) {
   return lengths;
 }
 
-void loop_start(Bench& b, double ber, const Pattern& line) {
+void loop_start(Bench& b, double ber, const Pattern& line, uint32_t rx_force) {
   Setup s;
   s.ber = ber;
   s.rx_line = line;
+  s.rx_force = rx_force;
   start(b, s);
   b.rule.set_warmup_frames(warmup_for(ber));
 }
@@ -275,6 +277,7 @@ LoopResult loopback(Result& r, const RunOptions& o, double ber, const Pattern& l
   s.rx_line = line;
   b.tx_ready = Pattern::never();
   b.power_on();
+  b.set_rx_force(2);
   if (latency) {
     b.write(DSN_REG_LATENCY, latency);
     b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
@@ -787,6 +790,8 @@ void test_reset_rst_n_traffic(Result& r, const RunOptions& o) {
   b.tx.datapath_reset();
   b.start_rx_model(b.rx_config());
   b.rule.restart_warmup();
+  r.check((b.read(DSN_REG_RX_MODE) & 3) == 0, "RX_MODE.FORCE not reset by rst_n");
+  b.set_rx_force(2);
 
   // Registers are back at their reset values
   r.check(b.read(DSN_REG_DEC_CFG) == 0x24, "DEC_CFG not reset by rst_n");
@@ -987,7 +992,7 @@ void test_mf_jump(Result& r, const RunOptions& o) {
 
 void mode_switch(Result& r, const RunOptions& o, int frame) {
   Bench b(r, o, 8 * kMultiframe);
-  loop_start(b, 1e-4);
+  loop_start(b, 1e-4, Pattern::always(), 0);
   require_rs(b);
   write_mode_at(b, frame, 1);
   run_frames(b, 2 * dsn::kMfFrames - frame + 8);
@@ -1159,6 +1164,7 @@ void loop_register(Result& r, const RunOptions& o, bool insert_errors) {
   b.write(DSN_REG_CTRL, DSN_CTRL_LOOPBACK_MASK);
   b.internal_loopback = true;
   b.check_latency_rule = false;
+  b.set_rx_force(2);
   b.client.set_pattern(Pattern::always());
   b.tx_ready = Pattern::random(0.9, o.seed + 3);
   b.start_rx_model(b.rx_config());

@@ -467,10 +467,15 @@ Delivery compare(const Link& link, int skip_frames = 0, int tail_frames = 0, int
   int frame = d.first_frame - 1;
   size_t word = 0;
   uint64_t last_cycle = 0;
+  // An undecoded frame can carry a wrong payload count, so order is judged
+  // only on the counted frames
+  auto counted = [&](int f) {
+    return d.frames > skip_frames && f >= from_frame && f < static_cast<int>(link.sent.size()) - tail_frames;
+  };
   for (; i < link.got.size(); ++i) {
     const ClientOut& g = link.got[i];
     if (g.user & kUserFrameStart) {
-      if (d.frames > 0 && word != link.sent[frame].size()) d.order_ok = false;
+      if (d.frames > 0 && word != link.sent[frame].size() && counted(frame)) d.order_ok = false;
       // frames with no payload deliver nothing
       do {
         ++frame;
@@ -484,8 +489,8 @@ Delivery compare(const Link& link, int skip_frames = 0, int tail_frames = 0, int
     }
     if (g.cycle <= last_cycle) d.cycles_ok = false;
     last_cycle = g.cycle;
-    if (g.last != (word + 1 == link.sent[frame].size())) d.order_ok = false;
-    if (d.frames > skip_frames && frame >= from_frame && frame < static_cast<int>(link.sent.size()) - tail_frames) {
+    if (g.last != (word + 1 == link.sent[frame].size()) && counted(frame)) d.order_ok = false;
+    if (counted(frame)) {
       Word diff = link.sent[frame][word];
       diff ^= g.data;
       ++d.words;
@@ -833,8 +838,16 @@ void test_tx_mode_shadow() {
   }
 }
 
-void test_link_clean() {
+// RX_MODE.FORCE = 2, so that a staircase link decodes from the lock on
+RxConfig staircase_config() {
   RxConfig rc;
+  rc.force_mode = true;
+  rc.forced_mode = Mode::kStaircase;
+  return rc;
+}
+
+void test_link_clean() {
+  RxConfig rc = staircase_config();
   for (int offset : {0, 1, 137, 511}) {
     Link link(rc, "clean " + std::to_string(offset));
     link.offset = offset;
@@ -848,7 +861,7 @@ void test_link_clean() {
   }
 
   // Client cycle = arrival of the line word with the last byte + L + D_RX
-  RxConfig rl;
+  RxConfig rl = staircase_config();
   rl.d_rx = 7;
   Link link(rl, "latency");
   for (int f = 0; f < 8; ++f) link.send(kPayloadWords, Mode::kStaircase);
@@ -871,7 +884,7 @@ void test_link_clean() {
 
 void test_link_gapped() {
   // Two valid words in three with L = 3561 keeps four periods and corrects
-  RxConfig rc;
+  RxConfig rc = staircase_config();
   rc.latency = 3561;
   Link link(rc, "gapped");
   link.valid = [](uint64_t c) { return c % 3 != 0; };
@@ -883,7 +896,7 @@ void test_link_gapped() {
         "two words in three, L = 3561, BER 2e-3: " + describe(d));
 
   // Random gaps: every client word still leaves L + D_RX after its last line word
-  RxConfig rr;
+  RxConfig rr = staircase_config();
   Link random_link(rr, "random gaps");
   Xoshiro256 gaps(named_seed("random gaps"));
   random_link.valid = [&gaps](uint64_t) { return gaps.below(10) < 7; };
@@ -894,7 +907,7 @@ void test_link_gapped() {
 }
 
 void test_link_errors() {
-  RxConfig rc;
+  RxConfig rc = staircase_config();
   Link link(rc, "ber 2e-3");
   link.ber = 2e-3;
   for (int f = 0; f < 40; ++f) link.send(kPayloadWords, Mode::kStaircase);
@@ -950,7 +963,7 @@ void test_link_errors() {
 }
 
 void test_link_realign() {
-  RxConfig rc;
+  RxConfig rc = staircase_config();
   Link link(rc, "realign");
   for (int f = 0; f < 10; ++f) link.send(kPayloadWords, Mode::kStaircase);
   // the line slips by 200 bits
@@ -984,7 +997,7 @@ void test_link_realign() {
 // After lock the first whole block is not protected: no flip lands in it and
 // its words are flagged. The block after it is protected.
 void test_link_first_block() {
-  RxConfig rc;
+  RxConfig rc = staircase_config();
   Link link(rc, "first block");
   link.ber = 1e-3;
   const int frames = 24;
@@ -1030,7 +1043,7 @@ void test_link_first_block() {
 
 void test_link_stop_and_overflow() {
   // The line stops for 20,000 cycles in the middle of frame 12
-  RxConfig rc;
+  RxConfig rc = staircase_config();
   Link link(rc, "stop");
   for (int f = 0; f < 30; ++f) {
     std::vector<Word> payload(kPayloadWords);
@@ -1056,7 +1069,7 @@ void test_link_stop_and_overflow() {
         "line stopped for 20,000 cycles mid-frame: " + describe(d));
 
   // L above the memory at one word a cycle: words leave early, flagged
-  RxConfig rl;
+  RxConfig rl = staircase_config();
   rl.latency = 3000;
   Link over(rl, "overflow");
   for (int f = 0; f < 24; ++f) over.send(kPayloadWords, Mode::kStaircase);
@@ -1080,7 +1093,7 @@ void test_link_stop_and_overflow() {
 
 void test_link_fas_loss() {
   // The FAS is damaged in frames 10 to 34; the position never changes
-  RxConfig rc;
+  RxConfig rc = staircase_config();
   Link link(rc, "fas loss");
   bool lof_seen = false, oof_seen = false;
   int lof_raised_at = -1;
@@ -1120,7 +1133,12 @@ void test_link_modes() {
     link.send(kPayloadWords, reg);
   }
   link.finish();
-  const Delivery d = compare(link, 12, 4);
+  // The mode is unknown until the vote at the start of multiframe 1, so the
+  // first multiframe is delivered undecoded and flagged
+  const Delivery first = compare(link, 0, total - kMfFrames + 2);
+  check(first.words > 200 * kPayloadWords && first.unprotected == first.words && first.rs == 0,
+        "first multiframe, mode unknown: every word flagged unprotected, none in RS mode: " + describe(first));
+  const Delivery d = compare(link, 0, 4, kMfFrames + 2);
   // RS is applied from multiframe 2 (announced in 1); back to staircase from multiframe 4, beyond this run
   check(d.bit_errors == 0 && d.rs > 0 && d.order_ok && d.cycles_ok, "mode switch to RS under traffic: " + describe(d));
   check(link.rx.status().mode == Mode::kRs && link.rx.counters().uncorrectable_codewords == 0,
@@ -1134,9 +1152,10 @@ void test_link_modes() {
   const int sent_back = 3 * kMfFrames + 60;
   for (int f = 0; f < sent_back; ++f) back.send(kPayloadWords, f < 260 ? Mode::kRs : Mode::kStaircase);
   back.finish();
-  // Until its first vote the receiver decodes the RS stream as staircase
-  const Delivery first_mf = compare(back, 0, sent_back - kMfFrames, 0);
-  std::printf("  RS frames before the first vote, decoded as staircase: %s\n", describe(first_mf).c_str());
+  // Until its first vote the receiver decodes nothing and flags every word
+  const Delivery first_mf = compare(back, 0, sent_back - kMfFrames + 2, 0);
+  check(first_mf.words > 200 * kPayloadWords && first_mf.unprotected == first_mf.words && first_mf.rs == 0,
+        "RS stream before the first vote: undecoded and flagged unprotected: " + describe(first_mf));
   const Delivery all_after = compare(back, 0, 4, kMfFrames + 5);
   check(back.rx.status().mode == Mode::kStaircase && all_after.bit_errors == 0 && all_after.flagged == 0 &&
             all_after.unprotected == 0 && all_after.rs > 0 && all_after.rs < all_after.words,
