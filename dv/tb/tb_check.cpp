@@ -51,15 +51,22 @@ Word shift_down(const Word& w, int n) {
 
 // ---------------------------------------------------------------------------
 
-void Result::fail(const char* format, ...) {
+void Result::record(const char* format, va_list args) {
+  char text[512];
+  std::vsnprintf(text, sizeof text, format, args);
+  messages_.emplace_back(text);
   ++failures_;
-  if (failures_ > kReportLimit) {
-    if (failures_ == kReportLimit + 1) std::printf("  FAIL %s: further failures not shown\n", test_.c_str());
-    return;
+  if (failures_ <= kReportLimit) {
+    std::printf("  FAIL %s: %s\n", test_.c_str(), text);
+  } else if (failures_ == kReportLimit + 1) {
+    std::printf("  FAIL %s: further failures not shown\n", test_.c_str());
   }
+}
+
+void Result::fail(const char* format, ...) {
   va_list args;
   va_start(args, format);
-  vreport(test_, "FAIL", format, args);
+  record(format, args);
   va_end(args);
 }
 
@@ -72,13 +79,10 @@ void Result::note(const char* format, ...) {
 
 bool Result::check(bool condition, const char* format, ...) {
   if (condition) return true;
-  ++failures_;
-  if (failures_ <= kReportLimit) {
-    va_list args;
-    va_start(args, format);
-    vreport(test_, "FAIL", format, args);
-    va_end(args);
-  }
+  va_list args;
+  va_start(args, format);
+  record(format, args);
+  va_end(args);
   return false;
 }
 
@@ -399,19 +403,22 @@ void RxScoreboard::compare() {
       ++matched_;
     } else {
       ++mismatched_;
-      bool first_of_kind = false;
-      if (e.cycle == s.cycle && e.data == s.data && e.last == s.last)
-        first_of_kind = user_only_[{e.user, s.user}]++ == 0;
-      if (reports_++ < 8 || first_of_kind) {
-        const std::string where = describe ? describe(e) : std::string();
+      const bool user_only = e.cycle == s.cycle && e.data == s.data && e.last == s.last;
+      const bool first_of_kind = user_only && user_only_[{e.user, s.user}]++ == 0;
+      const uint64_t index = matched_ + mismatched_ - 1;
+      const std::string where = describe ? describe(e) : std::string();
+      if (user_only && (reports_++ < 8 || first_of_kind)) {
+        result_.fail("rx client word %llu: tuser 0x%x expected, 0x%x seen, data, cycle and tlast equal%s",
+                     static_cast<unsigned long long>(index), e.user, s.user, where.c_str());
+      } else if (!user_only && (reports_++ < 8 || first_of_kind)) {
         result_.fail("rx client word %llu: expected cycle %llu last %d user 0x%x, seen cycle %llu last %d user 0x%x, "
                      "%d data bits differ%s",
-                     static_cast<unsigned long long>(matched_ + mismatched_ - 1),
-                     static_cast<unsigned long long>(e.cycle), e.last, e.user,
-                     static_cast<unsigned long long>(s.cycle), s.last, s.user, bit_errors(e.data, s.data),
+                     static_cast<unsigned long long>(index), static_cast<unsigned long long>(e.cycle), e.last,
+                     e.user, static_cast<unsigned long long>(s.cycle), s.last, s.user, bit_errors(e.data, s.data),
                      where.c_str());
-      } else if (reports_ == 9) {
-        result_.fail("rx client words: further mismatches counted only, but for the first of each tuser pair");
+      } else {
+        // Counted in the totals that finish() reports
+        ++unreported_;
       }
     }
     expected_.pop_front();
@@ -431,6 +438,9 @@ void RxScoreboard::finish() {
   for (const auto& pair : user_only_) {
     result_.note("rx client words with user 0x%x expected and 0x%x seen, data equal: %llu", pair.first.first,
                  pair.first.second, static_cast<unsigned long long>(pair.second));
+  }
+  if (unreported_) {
+    result_.note("rx client words: %llu further mismatches not shown", static_cast<unsigned long long>(unreported_));
   }
   if (!expected_.empty()) {
     result_.fail("rx client words: %zu expected words never seen, first due in cycle %llu", expected_.size(),

@@ -30,10 +30,14 @@ class Result {
   bool check(bool condition, const char* format, ...) __attribute__((format(printf, 3, 4)));
   int failures() const { return failures_; }
   const std::string& test() const { return test_; }
+  // Text of every failure, also those past the report limit
+  const std::vector<std::string>& messages() const { return messages_; }
 
  private:
+  void record(const char* format, va_list args);
   std::string test_;
   int failures_ = 0;
+  std::vector<std::string> messages_;
 };
 
 // Thrown by the watchdog and by fatal harness errors
@@ -250,6 +254,7 @@ class RxScoreboard {
   uint64_t frames_ = 0;
   int reports_ = 0;
   std::map<std::pair<int, int>, uint64_t> user_only_;
+  uint64_t unreported_ = 0;
   FILE* dump_ = nullptr;
 };
 

@@ -19,28 +19,84 @@ void usage() {
               "                [--known FILE] [--assertions-off] [--d-rx N] [test ...] [+verilator+...]\n");
 }
 
-// Known-issue list: one test a line, its name then the reason, # starts a comment
-bool read_known(const std::string& path, std::map<std::string, std::string>& known) {
+// One line of the known-issue list
+struct KnownIssue {
+  std::string builds;                // full, lite or both
+  std::vector<std::string> matches;  // failure texts that the issue covers
+  std::string reason;
+};
+
+#ifdef DSN_LITE
+const char* const kBuild = "lite";
+#else
+const char* const kBuild = "full";
+#endif
+
+// Line format: name, builds (full, lite or both), one or more quoted failure texts,
+// then the reason. # starts a comment. Returns false with `error` set on a bad line.
+bool read_known(const std::string& path, std::map<std::string, KnownIssue>& known, std::string& error) {
   std::ifstream in(path);
-  if (!in) return false;
+  if (!in) {
+    error = "cannot read the known-issue list " + path;
+    return false;
+  }
   std::string line;
+  int number = 0;
   while (std::getline(in, line)) {
-    const size_t hash = line.find('#');
-    if (hash != std::string::npos) line.erase(hash);
-    const size_t first = line.find_first_not_of(" \t");
-    if (first == std::string::npos) continue;
-    const size_t end = line.find_first_of(" \t", first);
-    const std::string name = line.substr(first, end - first);
-    std::string reason;
-    if (end != std::string::npos) {
-      const size_t text = line.find_first_not_of(" \t", end);
-      if (text != std::string::npos) reason = line.substr(text);
+    ++number;
+    if (!line.empty() && line[0] == '#') continue;
+    size_t at = line.find_first_not_of(" \t\r");
+    if (at == std::string::npos) continue;
+    auto word = [&]() {
+      const size_t end = line.find_first_of(" \t", at);
+      const std::string text = line.substr(at, end == std::string::npos ? std::string::npos : end - at);
+      at = end == std::string::npos ? line.size() : line.find_first_not_of(" \t", end);
+      if (at == std::string::npos) at = line.size();
+      return text;
+    };
+    const std::string name = word();
+    KnownIssue issue;
+    issue.builds = word();
+    if (issue.builds != "full" && issue.builds != "lite" && issue.builds != "both") {
+      error = path + ":" + std::to_string(number) + ": builds must be full, lite or both";
+      return false;
     }
-    while (!reason.empty() && (reason.back() == ' ' || reason.back() == '\t' || reason.back() == '\r'))
-      reason.pop_back();
-    known[name] = reason.empty() ? "no reason given" : reason;
+    while (at < line.size() && line[at] == '"') {
+      const size_t close = line.find('"', at + 1);
+      if (close == std::string::npos || close == at + 1) {
+        error = path + ":" + std::to_string(number) + ": empty or unclosed failure text";
+        return false;
+      }
+      issue.matches.push_back(line.substr(at + 1, close - at - 1));
+      at = line.find_first_not_of(" \t", close + 1);
+      if (at == std::string::npos) at = line.size();
+    }
+    issue.reason = line.substr(at);
+    while (!issue.reason.empty() && (issue.reason.back() == ' ' || issue.reason.back() == '\r'))
+      issue.reason.pop_back();
+    if (issue.matches.empty() || issue.reason.empty()) {
+      error = path + ":" + std::to_string(number) + ": a line needs a quoted failure text and a reason";
+      return false;
+    }
+    if (known.count(name)) {
+      error = path + ":" + std::to_string(number) + ": " + name + " is listed twice";
+      return false;
+    }
+    known[name] = issue;
   }
   return true;
+}
+
+bool applies(const KnownIssue& issue) { return issue.builds == "both" || issue.builds == kBuild; }
+
+// The first failure that no listed text covers, empty if all are covered
+std::string unlisted_failure(const Result& result, const KnownIssue& issue) {
+  for (const std::string& message : result.messages()) {
+    bool covered = false;
+    for (const std::string& match : issue.matches) covered |= message.find(match) != std::string::npos;
+    if (!covered) return message;
+  }
+  return std::string();
 }
 
 }  // namespace
@@ -101,9 +157,10 @@ int main(int argc, char** argv) {
       return 2;
     }
   }
-  std::map<std::string, std::string> known;
-  if (!known_path.empty() && !read_known(known_path, known)) {
-    std::printf("cannot read the known-issue list %s\n", known_path.c_str());
+  std::map<std::string, KnownIssue> known;
+  std::string known_error;
+  if (!known_path.empty() && !read_known(known_path, known, known_error)) {
+    std::printf("%s\n", known_error.c_str());
     return 2;
   }
   for (const auto& entry : known) {
@@ -145,25 +202,34 @@ int main(int argc, char** argv) {
       result.fail("exception: %s", e.what());
     }
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-    const auto listed = known.find(test->name);
+    const auto found = known.find(test->name);
+    const KnownIssue* listed = found != known.end() && applies(found->second) ? &found->second : nullptr;
     if (skip) {
       ++skipped;
     } else if (result.failures() == 0) {
       ++passed;
       std::printf("PASS %s (%.1f s)\n", test->name, seconds);
-      if (listed != known.end()) fixed.push_back(test->name);
-    } else if (listed != known.end()) {
+      if (listed) fixed.push_back(test->name);
+    } else if (listed && unlisted_failure(result, *listed).empty()) {
       ++known_failed;
       std::printf("FAIL %s: %d failures (%.1f s)\n", test->name, result.failures(), seconds);
-      std::printf("KNOWN %s: %s\n", test->name, listed->second.c_str());
+      std::printf("KNOWN %s: %s\n", test->name, listed->reason.c_str());
     } else {
       ++failed;
       std::printf("FAIL %s: %d failures (%.1f s)\n", test->name, result.failures(), seconds);
+      if (listed) {
+        std::printf("NEW %s: listed as known, but this failure is not the listed one: %s\n", test->name,
+                    unlisted_failure(result, *listed).c_str());
+      }
     }
     std::fflush(stdout);
   }
   if (skipped) std::printf("%d skipped\n", skipped);
-  for (const std::string& name : fixed) std::printf("FIXED %s: remove it from the known-issue list\n", name.c_str());
+  // A listed test that passes makes the list untrue, so it fails the run
+  for (const std::string& name : fixed) {
+    std::printf("FIXED %s: passes on the %s build, remove it from the known-issue list\n", name.c_str(), kBuild);
+  }
+  failed += static_cast<int>(fixed.size());
   if (!known_path.empty()) std::printf("%d known issues failed as listed\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
