@@ -553,7 +553,8 @@ after the last period in which *B*\ :sub:`j` is decoded, so the flags apply
 to every word of *B*\ :sub:`j`, including words that depart before the period
 start at which it freezes. Column sets never flag data. A block that is not
 protected has no row flags. The flagged rows of a block are counted in
-``UNCORR_ROWS`` when it freezes.
+``UNCORR_ROWS`` once, when it freezes or when its first word departs,
+whichever comes first.
 
 RS decoding
 ~~~~~~~~~~~

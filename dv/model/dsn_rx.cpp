@@ -625,14 +625,12 @@ struct RxModel::Impl {
   void freeze_block(int64_t g) {
     window.freeze(g);
     compute_flags(g);
-    BlockRec& b = blocks[g];
-    b.frozen = true;
-    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
+    blocks[g].frozen = true;
   }
 
   // Row flags are taken when the block freezes or when its first word leaves,
   // whichever comes first, because the row set cannot change after either.
-  // The rows are counted at the freeze.
+  // The uncorrectable-row count follows the same moment.
   void compute_flags(int64_t g) {
     BlockRec& b = blocks[g];
     if (b.flags_ready) return;
@@ -640,6 +638,7 @@ struct RxModel::Impl {
     b.flags.assign(kBlockSize, 0);
     if (!b.in_window || !b.is_protected) return;
     b.flags = window.nonzero_components(g);
+    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
   }
 
   // Corrected ones and zeros go by the bit value just before each flip. The
