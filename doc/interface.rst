@@ -459,8 +459,11 @@ complete at the arrival of the word that holds the last parity bit of its
 row 509.
 
 **Freezing.** Block *B*\ :sub:`j` is frozen from period start *s* on if its
-first word departs before *s* + T_SCHED, or if *j* <= *k* - 4. A frozen block
-is never changed again.
+first word departs before *s* + T_SCHED, or if *j* <= *k* - 4. It is also
+frozen from F_LEAD cycles before its first word departs, because its row flags
+are taken then. A frozen block is never changed again. The second rule
+changes no decode, because every flip of a period lands by *s* + T_SCHED -
+F_LEAD. It only decides what a flush finds frozen.
 
 **Live sets.** Set *k* - *d* is live in the period for *d* = 0, 1, 2, 3 when
 *B*\ :sub:`k-d` is protected and not frozen. Set *k* (*d* = 0) is live only
@@ -468,8 +471,8 @@ if *B*\ :sub:`k` is complete by *s* + C_WAIT.
 
 A block is whole when all its words arrived in multiframe lock while the
 receive mode was staircase. A block is protected when it is whole, it is
-complete before its first word departs, and the block before it is whole or
-is the known-zero block of a chain start. A flush takes the protection from
+complete earlier than F_LEAD cycles before its first word departs, and the
+block before it is whole or is the known-zero block of a chain start. A flush takes the protection from
 every block that is not frozen at that moment. So the first whole block after
 a flush is not protected. No decode changes its bits, because flips into it
 are vetoed, and its words are delivered flagged. The block after it is
@@ -535,6 +538,10 @@ overrun may occur.
    * - C_WAIT
      - 128 cycles
      - Latest completion of the newest block for set *k* to be live
+   * - F_LEAD
+     - 6 cycles
+     - Row flags of a block are taken this long before its first word
+       departs
    * - G_MAX
      - 384
      - Counted groups per period
