@@ -481,6 +481,7 @@ struct RxConfig {
   uint64_t latency = 2541;    // LATENCY.L, values below 1,024 act as 1,024
   int t_sched = 496;          // T_SCHED
   int c_wait = 128;           // C_WAIT
+  int f_lead = 6;             // F_LEAD
   int passes = 4;             // DEC_CFG.PASSES
   int veto_passes = 2;        // DEC_CFG.VETO_PASSES, 0 = never
   int g_max = 384;            // G_MAX

@@ -247,16 +247,20 @@ struct RxModel::Impl {
   void flush() {
     ++counters.flushes;
     if (frame_number >= 0) frame_base = (frame_number / kMfFrames + 2) * kMfFrames;
-    window.clear();
     for (auto& kv : blocks) {
       BlockRec& b = kv.second;
       if (b.retired) continue;
       b.retired = true;
-      if (b.frozen) continue;
+      if (b.frozen || (b.started && now + cfg.f_lead >= b.first_arrival + latency)) {
+        // Its flags are final, so take them before the window goes
+        if (b.in_window) compute_flags(kv.first);
+        continue;
+      }
       b.is_protected = false;
       b.flags_ready = true;
       b.flags.assign(kBlockSize, 0);
     }
+    window.clear();
     periods.clear();
     newest_added = -1;
     for (StoredWord& w : words) w.flushed = true;
@@ -554,7 +558,8 @@ struct RxModel::Impl {
     const bool previous_ok = chain || whole(g - 1);
     // A block whose words started leaving before it was complete was never
     // decodable through its row set, so it stays unprotected
-    b.is_protected = whole(g) && previous_ok && !b.departed_early;
+    b.is_protected = whole(g) && previous_ok && !b.departed_early &&
+                     b.complete_arrival + cfg.f_lead < b.first_arrival + latency;
     b.chain_start = chain;
     if (newest_added >= 0 && g != newest_added + 1) throw std::runtime_error("block order");
     window.add_block(g, b.bits, chain, b.is_protected);

@@ -67,6 +67,9 @@ int column_of_frame_bit(int n) {
 RunResult run(const Options& o, const std::string& seed, int passes, int veto) {
   const auto t0 = std::chrono::steady_clock::now();
   RxConfig rc;
+  // RX_MODE.FORCE = 2, so that decoding starts at lock
+  rc.force_mode = true;
+  rc.forced_mode = Mode::kStaircase;
   rc.passes = passes;
   rc.veto_passes = veto;
   rc.g_max = o.g_max;
