@@ -181,19 +181,6 @@ void require_rs(const Bench& b) {
   if (!b.rs_built) throw Skip{"the RS codec is not in this build (BUILD bit 0 is 0)"};
 }
 
-// Writes TX_MODE in the middle of the frame with MFAS `frame` of the next multiframe it can
-void write_mode_at(Bench& b, int frame, uint32_t mode) {
-  b.run_until(
-      [&] {
-        const auto& log = b.tx.frame_log();
-        return !log.empty() && (log.size() % dsn::kMfFrames) == static_cast<size_t>(frame) &&
-               b.tx.line_words() % kFrame == kFrame / 2;
-      },
-      2 * kMultiframe, "multiframe position");
-  b.write(DSN_REG_TX_MODE, mode);
-  b.tx.set_mode_register(mode ? Mode::kRs : Mode::kStaircase);
-}
-
 namespace {
 
 // ---------------------------------------------------------------------------
@@ -988,70 +975,7 @@ void test_mf_jump(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
-// 7. Modes
-
-void mode_switch(Result& r, const RunOptions& o, int frame) {
-  Bench b(r, o, 8 * kMultiframe);
-  loop_start(b, 1e-4, Pattern::always(), 0);
-  require_rs(b);
-  write_mode_at(b, frame, 1);
-  run_frames(b, 2 * dsn::kMfFrames - frame + 8);
-  uint32_t status = b.read(DSN_REG_STATUS);
-  r.check((status & (DSN_STATUS_RX_RS_MASK | DSN_STATUS_TX_RS_MASK)) == (DSN_STATUS_RX_RS_MASK | DSN_STATUS_TX_RS_MASK), "not in RS mode: STATUS 0x%02x",
-          status);
-  write_mode_at(b, frame, 0);
-  run_frames(b, 2 * dsn::kMfFrames - frame + 12);
-  status = b.read(DSN_REG_STATUS);
-  r.check((status & (DSN_STATUS_RX_RS_MASK | DSN_STATUS_TX_RS_MASK)) == 0, "not back in staircase mode: STATUS 0x%02x", status);
-  finish_loop(r, b, false);
-  r.check(b.rx.flagged(2) > 100 * 238, "only %llu words in RS mode", static_cast<unsigned long long>(b.rx.flagged(2)));
-}
-
-void test_mode_switch_start(Result& r, const RunOptions& o) { mode_switch(r, o, 0); }
-void test_mode_switch_middle(Result& r, const RunOptions& o) { mode_switch(r, o, 127); }
-void test_mode_switch_last(Result& r, const RunOptions& o) { mode_switch(r, o, 254); }
-
-void test_rs_8_errors(Result& r, const RunOptions& o) {
-  Bench b(r, o, 2 * kMultiframe);
-  b.tx_ready = Pattern::never();
-  b.power_on();
-  b.read_build();
-  require_rs(b);
-  // Transmit starts in RS mode from its soft reset
-  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
-  b.write(DSN_REG_TX_MODE, 1);
-  b.write(DSN_REG_CTRL, 0);
-  b.run(8);
-  b.tx.set_mode_register(Mode::kRs);
-  b.client.set_pattern(Pattern::always());
-  b.tx_ready = Pattern::always();
-  b.start_rx_model(b.rx_config());
-
-  // Eight byte errors in every codeword of every row from the second multiframe on
-  const uint64_t first_frame = dsn::kMfFrames + 2;
-  b.line.corrupt = [&](uint64_t word, Word& data) { rs_symbol_errors(word, data, first_frame); };
-  uint64_t rs_errors = 0;
-  uint64_t rs_flagged = 0;
-  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
-    if (!(out.user & dsn::kUserRsMode)) return;
-    rs_errors += bit_errors(out.data, b.history.word(place.sequence));
-    rs_flagged += (out.user & (dsn::kUserUncorrectable | dsn::kUserUnprotected)) != 0;
-  };
-  run_frames(b, dsn::kMfFrames + 30);
-  const uint32_t status = b.read(DSN_REG_STATUS);
-  r.check(status & DSN_STATUS_RX_RS_MASK, "receiver not in RS mode: STATUS 0x%02x", status);
-  finish_loop(r, b, false);
-  r.note("%llu words in RS mode, %llu payload bit errors and %llu flagged among them",
-         static_cast<unsigned long long>(b.rx.flagged(2)), static_cast<unsigned long long>(rs_errors),
-         static_cast<unsigned long long>(rs_flagged));
-  r.check(b.rx.flagged(2) > 12 * 238, "only %llu words decoded in RS mode",
-          static_cast<unsigned long long>(b.rx.flagged(2)));
-  r.check(rs_errors == 0 && rs_flagged == 0, "RS mode words with errors or flags");
-  r.check(b.read(DSN_REG_UNCORR_CW) == 0, "UNCORR_CW not zero with 8 byte errors per codeword");
-}
-
-// ---------------------------------------------------------------------------
-// 8. Corner cases
+// 7. Corner cases
 
 void test_stall_pattern(Result& r, const RunOptions& o) {
   Bench b(r, o, 60 * kFrame * 4);
@@ -1238,10 +1162,6 @@ const std::vector<TestCase>& base_test_cases() {
       {"fas_errors_operating_point", test_fas_errors_operating_point, Set::kCi},
       {"oof_lof_relock", test_oof_lof_relock, Set::kCi},
       {"mf_jump", test_mf_jump, Set::kCi},
-      {"mode_switch_start", test_mode_switch_start, Set::kLong},
-      {"mode_switch_middle", test_mode_switch_middle, Set::kLong},
-      {"mode_switch_last", test_mode_switch_last, Set::kLong},
-      {"rs_8_errors", test_rs_8_errors, Set::kCi},
       {"stall_pattern", test_stall_pattern, Set::kCi},
       {"burst_1000", test_burst_1000, Set::kCi},
       {"passes_write", test_passes_write, Set::kCi},

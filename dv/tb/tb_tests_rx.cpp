@@ -1,10 +1,492 @@
-// Top-level tests: receive framing, flags and modes
+// Top-level tests: receive lock, flags, modes and the operating point
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
 #include "tb_test_util.h"
+
+#if __has_include("tb_probe.h")
+#include "tb_probe.h"
+#define TB_HAS_PROBE 1
+#endif
 
 namespace tb {
 
+namespace {
+
+constexpr uint32_t kForceVote = 0;
+constexpr uint32_t kForceStaircase = 2;
+constexpr uint32_t kForceRs = 3;
+constexpr uint32_t kFlags = dsn::kUserUncorrectable | dsn::kUserUnprotected;
+
+// Client words by what reached the client, over a whole run
+struct WordTally {
+  uint64_t words = 0;
+  uint64_t unflagged_wrong = 0;  // neither flag and data differ from what was sent
+  uint64_t unflagged_bits = 0;
+  uint64_t unprotected = 0;
+  uint64_t rs_words = 0;
+  uint64_t wrong = 0;
+};
+
+void tally_words(Bench& b, WordTally& tally) {
+  b.rule.on_word = [&b, &tally](const ClientOut& out, const PayloadPlace& place) {
+    const int errors = bit_errors(out.data, b.history.word(place.sequence));
+    ++tally.words;
+    tally.wrong += errors != 0;
+    tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
+    tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
+    if (errors && !(out.user & kFlags)) {
+      ++tally.unflagged_wrong;
+      tally.unflagged_bits += errors;
+    }
+  };
+}
+
+void note_tally(Result& r, const WordTally& t) {
+  r.note("client words %llu, %llu with payload errors, %llu flagged unprotected, %llu in RS mode, "
+         "%llu unflagged with errors (%llu bits)",
+         static_cast<unsigned long long>(t.words), static_cast<unsigned long long>(t.wrong),
+         static_cast<unsigned long long>(t.unprotected), static_cast<unsigned long long>(t.rs_words),
+         static_cast<unsigned long long>(t.unflagged_wrong), static_cast<unsigned long long>(t.unflagged_bits));
+}
+
+// The transmitter restarts in RS mode from its soft reset, at MFAS 0
+void start_tx_in_rs(Bench& b) {
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.write(DSN_REG_TX_MODE, 1);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.tx.set_mode_register(Mode::kRs);
+}
+
+// Powers on with the transmitter in `mode`, a vote or a forced receive mode, and
+// the model running
+void cold_start(Bench& b, Mode mode, uint32_t rx_force, double ber) {
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  if (mode == Mode::kRs) require_rs(b);
+  b.set_rx_force(rx_force);
+  if (mode == Mode::kRs) start_tx_in_rs(b);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(b.rx_config());
+}
+
+// MFAS of the transmit frame on the line now
+int tx_mfas(const Bench& b) { return static_cast<int>(b.tx.line_words() / kFrame % dsn::kMfFrames); }
+
+// Runs to the middle of the transmit frame with MFAS `mfas`, at most one multiframe on
+void run_to_mfas(Bench& b, int mfas) {
+  b.run_until([&] { return tx_mfas(b) == mfas && b.tx.line_words() % kFrame == kFrame / 2; },
+              2 * kMultiframe, "multiframe position");
+}
+
+// ---------------------------------------------------------------------------
+// Lock from cold
+
+// The receive mode is unknown until the first multiframe boundary after the lock,
+// so the rest of multiframe 0 is delivered undecoded and flagged
+void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
+  Bench b(r, o, 3 * kMultiframe);
+  cold_start(b, mode, kForceVote, ber);
+  b.rule.set_warmup_frames(dsn::kMfFrames + 8);
+  WordTally before;
+  WordTally after;
+  tally_words(b, before);
+
+  // Before the boundary: unknown mode, nothing decoded
+  run_to_mfas(b, 200);
+  uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked in multiframe 0: STATUS 0x%02x", status);
+  r.check(!(status & DSN_STATUS_RX_RS_MASK) && !(b.read(DSN_REG_RX_MODE) & 0x100),
+          "receive mode reads RS before the first vote: STATUS 0x%02x", status);
+  const dsn::RxStatus early = b.model->status();
+  r.check(!early.mode_known, "model knows the mode before the first vote");
+
+  // Words that leave from here on are counted apart
+  run_to_mfas(b, 20);
+  tally_words(b, after);
+  run_frames(b, 24);
+  status = b.read(DSN_REG_STATUS);
+  const bool rs = mode == Mode::kRs;
+  r.check(((status & DSN_STATUS_RX_RS_MASK) != 0) == rs, "receive mode after the vote: STATUS 0x%02x", status);
+  r.check(((b.read(DSN_REG_RX_MODE) >> 8) & 1) == static_cast<uint32_t>(rs), "RX_MODE bit 8 after the vote");
+  r.check(b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_RX_MODE_MASK || !rs, "IRQ_STATUS bit 8 not set by the change to RS");
+  finish_loop(r, b, false);
+
+  r.note("before the first vote:");
+  note_tally(r, before);
+  r.note("from frame 20 of multiframe 1:");
+  note_tally(r, after);
+  r.check(before.words > 150 * dsn::kPayloadWords, "only %llu words before the vote",
+          static_cast<unsigned long long>(before.words));
+  r.check(before.unflagged_wrong == 0, "%llu unflagged wrong words before the vote",
+          static_cast<unsigned long long>(before.unflagged_wrong));
+  r.check(before.rs_words == 0, "%llu words in RS mode before the vote", static_cast<unsigned long long>(before.rs_words));
+  r.check(after.words > 20 * dsn::kPayloadWords, "only %llu words after the vote",
+          static_cast<unsigned long long>(after.words));
+  r.check(after.unflagged_wrong == 0, "%llu unflagged wrong words after the vote",
+          static_cast<unsigned long long>(after.unflagged_wrong));
+  r.check(after.unprotected == 0, "%llu words flagged unprotected after the vote",
+          static_cast<unsigned long long>(after.unprotected));
+  r.check(!rs || after.rs_words == after.words, "%llu of %llu words in RS mode after the vote",
+          static_cast<unsigned long long>(after.rs_words), static_cast<unsigned long long>(after.words));
+  r.check(before.wrong > 0, "no payload error before the vote, so the flags were not tested");
+}
+
+void test_lock_cold_staircase(Result& r, const RunOptions& o) { lock_cold(r, o, Mode::kStaircase, 1e-3); }
+void test_lock_cold_rs(Result& r, const RunOptions& o) { lock_cold(r, o, Mode::kRs, 1e-3); }
+
+// ---------------------------------------------------------------------------
+// Loss of frame with a half-decoded window at the operating point
+
+void test_lof_half_decoded_window(Result& r, const RunOptions& o) {
+  Bench b(r, o, 140 * kFrame * 4);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  run_frames(b, 30);
+
+  // Noise from just after a period start, so the newest sets are in mid-decode
+  const uint64_t block = b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize) + 1;
+  const uint64_t from = period_start_word(b, static_cast<int64_t>(block)) + 40;
+  bool noise = false;
+  dsn::Xoshiro256 rng(o.seed + 91);
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word >= from && noise) data = random_word(rng);
+  };
+  noise = true;
+  b.write(DSN_REG_IRQ_STATUS, DSN_IRQ_ALL_MASK);
+  b.run_until([&] { return b.line.words_out() >= from + 26 * kFrame; }, 30 * kFrame * 2, "26 frames of noise");
+  uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & (DSN_STATUS_LOF_MASK | DSN_STATUS_IN_FRAME_MASK)) == DSN_STATUS_LOF_MASK,
+          "no LOF after 26 frames of noise: STATUS 0x%02x", status);
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  r.check((irq & (DSN_IRQ_OOF_MASK | DSN_IRQ_LOF_MASK | DSN_IRQ_MF_LOST_MASK)) ==
+              (DSN_IRQ_OOF_MASK | DSN_IRQ_LOF_MASK | DSN_IRQ_MF_LOST_MASK),
+          "IRQ_STATUS 0x%03x after the loss of frame", irq);
+  noise = false;
+
+  // The same stream again: relock, LOF clears after 16 frames in frame
+  run_frames(b, 40);
+  status = b.read(DSN_REG_STATUS);
+  r.check((status & (kLocked | DSN_STATUS_LOF_MASK)) == kLocked, "not locked again: STATUS 0x%02x", status);
+  b.rule.set_warmup_frames(UINT64_MAX);
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  const dsn::Counters c = b.model->counters();
+  r.note("model: %llu flushes, %llu OOF events, %llu LOF events", static_cast<unsigned long long>(c.flushes),
+         static_cast<unsigned long long>(c.oof_events), static_cast<unsigned long long>(c.lof_events));
+  r.check(c.flushes >= 1 && c.oof_events == 1, "model: %llu flushes and %llu OOF events",
+          static_cast<unsigned long long>(c.flushes), static_cast<unsigned long long>(c.oof_events));
+  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
+  r.check(b.rx.mismatched() == 0 && b.rx.matched() > 40 * dsn::kPayloadWords, "%llu words matched, %llu differ",
+          static_cast<unsigned long long>(b.rx.matched()), static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// ---------------------------------------------------------------------------
+// Row flags at two valid words in three
+
+struct RowSpan {
+  uint64_t first;
+  uint64_t last;
+};
+
+// Period start of the period in which block `block` freezes, as a cycle
+uint64_t freeze_cycle(const Bench& b, int64_t block, uint64_t latency) {
+  const uint64_t departure = b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + latency;
+  for (int64_t k = block;; ++k) {
+    const uint64_t bit = stream_bit(b, k + 1, 0, 0);
+    if (!b.line.has_arrived(bit)) return UINT64_MAX;
+    const uint64_t start = b.line.arrival_of_bit(bit);
+    if (k >= block + 4 || departure < start + 496) return start;
+  }
+}
+
+void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
+  Bench b(r, o, 70 * kFrame * 6);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.set_rx_force(kForceStaircase);
+  b.write(DSN_REG_LATENCY, latency);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.read_build();
+  r.check(b.latency == latency, "L in use %u, %u written", b.latency, latency);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_pattern(Pattern::periodic(2, 3));
+  b.start_rx_model(b.rx_config());
+
+  // Two stall patterns and a burst over the parity bytes of a frame row
+  struct Stall {
+    int64_t block;
+    std::vector<int> rows;
+    std::vector<int> columns;
+  };
+  const Stall stalls[] = {{8, {10, 101, 250, 409}, {3, 120, 333, 470}},
+                          {12, {40, 41, 300, 477}, {7, 99, 200, 301, 402}}};
+  std::vector<RowSpan> rows;
+  for (const Stall& stall : stalls) {
+    for (int row : stall.rows) {
+      for (int column : stall.columns) b.line.add_burst(stream_bit(b, stall.block, row, column), 1);
+      rows.push_back({stream_bit(b, stall.block, row, 0), stream_bit(b, stall.block, row, 477)});
+    }
+  }
+  b.line.add_burst(24 * dsn::kFrameBits + 1 * dsn::kRowBits + 30800, 600);
+
+  // Every word of a stall row must be flagged, also those that leave before the freeze
+  const int64_t stall_blocks[] = {stalls[0].block, stalls[1].block};
+  uint64_t in_rows = 0;
+  uint64_t in_rows_flagged = 0;
+  std::vector<std::pair<uint64_t, int64_t>> departures;  // cycle and block of every stall-row word
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    for (size_t i = 0; i < rows.size(); ++i) {
+      if (!payload_overlaps(b.line, place, rows[i].first, rows[i].last)) continue;
+      ++in_rows;
+      in_rows_flagged += (out.user & dsn::kUserUncorrectable) != 0;
+      departures.emplace_back(out.cycle - b.d_rx, stall_blocks[i / 4]);
+      break;
+    }
+  };
+  run_frames(b, 40);
+  uint64_t before_freeze = 0;
+  for (const auto& departure : departures) {
+    before_freeze += departure.first < freeze_cycle(b, departure.second, b.latency);
+  }
+  finish_loop(r, b, false);
+  r.note("stall rows: %llu words, %llu flagged uncorrectable, %llu of them left before their block froze; "
+         "UNCORR_ROWS in the model %llu",
+         static_cast<unsigned long long>(in_rows), static_cast<unsigned long long>(in_rows_flagged),
+         static_cast<unsigned long long>(before_freeze),
+         static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  r.check(in_rows >= 8, "only %llu words in the stall rows", static_cast<unsigned long long>(in_rows));
+  r.check(in_rows_flagged == in_rows, "%llu of %llu stall-row words not flagged",
+          static_cast<unsigned long long>(in_rows - in_rows_flagged), static_cast<unsigned long long>(in_rows));
+  // At the default L every block freezes about 250 cycles before its first word leaves
+  r.check(before_freeze > 0 || latency == 2541, "no stall-row word left before its block froze, so that case was "
+          "not tested");
+  r.check(b.model->counters().uncorrectable_rows >= 8 + 20, "model flagged only %llu rows",
+          static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  r.check(b.rx.flagged(1) <= 8 * dsn::kPayloadWords, "%llu words flagged unprotected",
+          static_cast<unsigned long long>(b.rx.flagged(1)));
+}
+
+void test_row_flags_gapped(Result& r, const RunOptions& o) { row_flags_gapped(r, o, 2541); }
+void test_row_flags_gapped_l3561(Result& r, const RunOptions& o) { row_flags_gapped(r, o, 3561); }
+
+// ---------------------------------------------------------------------------
+// Mode switch under traffic
+
+// TX_MODE goes to RS in frame `mfas` of multiframe 0 and back in the same frame of
+// multiframe 1, so multiframe 2 is RS and multiframe 3 staircase again
+void mode_switch(Result& r, const RunOptions& o, int mfas) {
+  Bench b(r, o, 5 * kMultiframe);
+  cold_start(b, Mode::kStaircase, kForceVote, 1e-4);
+  require_rs(b);
+  b.rule.set_warmup_frames(dsn::kMfFrames + 8);
+  WordTally tally;
+  tally_words(b, tally);
+
+  // Multiframe 0, the first vote keeps staircase
+  if (tx_mfas(b) > mfas || (tx_mfas(b) == mfas && b.tx.line_words() % kFrame > kFrame / 2))
+    r.fail("frame %d of multiframe 0 has passed before the test could write TX_MODE", mfas);
+  run_to_mfas(b, mfas);
+  b.write(DSN_REG_TX_MODE, 1);
+  b.tx.set_mode_register(Mode::kRs);
+  b.run_until([&] { return b.tx.line_words() >= kMultiframe; }, 2 * kMultiframe, "multiframe 1");
+  run_to_mfas(b, mfas);
+  b.write(DSN_REG_TX_MODE, 0);
+  b.tx.set_mode_register(Mode::kStaircase);
+
+  // Multiframe 2 in RS
+  b.run_until([&] { return b.tx.line_words() >= 2 * kMultiframe + 100 * kFrame; }, 2 * kMultiframe,
+              "multiframe 2");
+  uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & (DSN_STATUS_RX_RS_MASK | DSN_STATUS_TX_RS_MASK)) == (DSN_STATUS_RX_RS_MASK | DSN_STATUS_TX_RS_MASK),
+          "not in RS mode in multiframe 2: STATUS 0x%02x", status);
+  const uint32_t tx_mode = b.read(DSN_REG_TX_MODE);
+  r.check(((tx_mode >> 8) & 3) == 2, "TX_MODE 0x%03x, announced staircase and applied RS expected", tx_mode);
+
+  // Multiframe 3 back in staircase, from a chain start
+  b.run_until([&] { return b.tx.line_words() >= 3 * kMultiframe + 16 * kFrame; }, 2 * kMultiframe,
+              "multiframe 3");
+  status = b.read(DSN_REG_STATUS);
+  r.check((status & (DSN_STATUS_RX_RS_MASK | DSN_STATUS_TX_RS_MASK)) == 0, "not back in staircase: STATUS 0x%02x",
+          status);
+  r.check(b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_RX_MODE_MASK, "IRQ_STATUS bit 8 not set by the mode changes");
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  r.check(tally.rs_words >= 250 * dsn::kPayloadWords, "only %llu words in RS mode",
+          static_cast<unsigned long long>(tally.rs_words));
+  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
+  r.check(b.rx.mismatched() == 0, "%llu words differ from the model", static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(b.model->counters().uncorrectable_codewords == 0, "RS codewords found uncorrectable at BER 1e-4");
+}
+
+void test_mode_switch_start(Result& r, const RunOptions& o) { mode_switch(r, o, 0); }
+void test_mode_switch_middle(Result& r, const RunOptions& o) { mode_switch(r, o, 127); }
+void test_mode_switch_last(Result& r, const RunOptions& o) { mode_switch(r, o, 254); }
+
+// ---------------------------------------------------------------------------
+// RS mode, every pattern of up to 8 byte errors
+
+// Byte errors per RS codeword: 0 to 8 by codeword, 9 in one codeword of frame
+// `nine_frame`, and none in the alignment word, MFAS and mode bytes, which are read
+// before decoding
+struct RsErrors {
+  uint64_t first_frame = 0;
+  uint64_t last_frame = 0;
+  uint64_t nine_frame = 0;
+  uint64_t codewords[10] = {};  // codewords sent with each error count
+  uint64_t overhead_errors = 0;
+  uint64_t parity_errors = 0;
+
+  int count(uint64_t frame, int row, int codeword) const {
+    if (frame == nine_frame && row == 2 && codeword == 5) return 9;
+    const uint64_t key = (frame * 4 + row) * 16 + codeword;
+    return static_cast<int>((key * 0x9E3779B97F4A7C15ull >> 40) % 9);
+  }
+
+  void corrupt(uint64_t word, Word& data) {
+    const uint64_t frame = word / kFrame;
+    if (frame < first_frame || frame > last_frame) return;
+    for (int byte = 0; byte < dsn::kWordBytes; ++byte) {
+      const int frame_byte = static_cast<int>(word % kFrame) * dsn::kWordBytes + byte;
+      const int row = frame_byte / dsn::kRowBytes;
+      const int row_byte = frame_byte % dsn::kRowBytes;
+      const int codeword = row_byte % 16;
+      const int symbol = row_byte / 16;
+      const int errors = count(frame, row, codeword);
+      if (symbol == 0) ++codewords[errors];
+      // Symbols spread over the codeword with a shift drawn per codeword, so that
+      // overhead (symbol 0) and parity (239 to 254) are hit too
+      const uint64_t key = (frame * 4 + row) * 16 + codeword;
+      const int shift = static_cast<int>(key * 2654435761u % 31);
+      const int spacing = errors == 9 ? 28 : 31;
+      const int from_first = symbol - shift;
+      if (errors == 0 || from_first < 0 || from_first % spacing != 0 || from_first / spacing >= errors) continue;
+      if (row == 0 && row_byte < 8) continue;
+      data.set_byte(byte, data.byte(byte) ^ static_cast<uint8_t>(1 + (key + symbol) % 255));
+      overhead_errors += symbol == 0;
+      parity_errors += symbol >= dsn::kRsK;
+    }
+  }
+};
+
+void test_rs_8_errors(Result& r, const RunOptions& o) {
+  Bench b(r, o, 2 * kMultiframe);
+  // RX_MODE.FORCE = 3 makes the mode known at lock, so decoding starts in frame 2
+  cold_start(b, Mode::kRs, kForceRs, 0.0);
+  RsErrors errors;
+  errors.first_frame = 4;
+  errors.last_frame = errors.first_frame + dsn::kMfFrames + 4;
+  errors.nine_frame = errors.first_frame + 100;
+  b.line.corrupt = [&](uint64_t word, Word& data) { errors.corrupt(word, data); };
+  WordTally tally;
+  uint64_t nine_words = 0;
+  uint64_t nine_flagged = 0;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    const int wrong = bit_errors(out.data, b.history.word(place.sequence));
+    const int per_row = dsn::kInfoBytes - dsn::kOhBytes;
+    const int first_row = place.index * dsn::kWordBytes / per_row;
+    const int last_row = payload_last_frame_byte(place.index) / dsn::kRowBytes;
+    const bool in_nine = place.frame_word / kFrame == errors.nine_frame && first_row <= 2 && last_row >= 2;
+    if (in_nine) {
+      ++nine_words;
+      nine_flagged += (out.user & dsn::kUserUncorrectable) != 0;
+      return;
+    }
+    ++tally.words;
+    tally.wrong += wrong != 0;
+    tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
+    tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
+    if (wrong && !(out.user & kFlags)) ++tally.unflagged_wrong;
+  };
+  run_frames(b, errors.last_frame + 6);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check(status & DSN_STATUS_RX_RS_MASK, "receiver not in RS mode: STATUS 0x%02x", status);
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  std::string counts;
+  for (int n = 0; n <= 9; ++n) counts += " " + std::to_string(errors.codewords[n]);
+  r.note("codewords sent with 0 to 9 byte errors:%s; %llu errors in overhead and %llu in parity symbols",
+         counts.c_str(), static_cast<unsigned long long>(errors.overhead_errors),
+         static_cast<unsigned long long>(errors.parity_errors));
+  r.note("frame row with 9 errors in one codeword: %llu words, %llu flagged uncorrectable",
+         static_cast<unsigned long long>(nine_words), static_cast<unsigned long long>(nine_flagged));
+  r.check(tally.rs_words == tally.words && tally.words >= (dsn::kMfFrames + 4) * dsn::kPayloadWords,
+          "%llu of %llu words in RS mode", static_cast<unsigned long long>(tally.rs_words),
+          static_cast<unsigned long long>(tally.words));
+  r.check(tally.wrong == 0 && tally.unprotected == 0, "%llu words with errors and %llu unprotected outside the "
+          "9-error row", static_cast<unsigned long long>(tally.wrong), static_cast<unsigned long long>(tally.unprotected));
+  r.check(errors.codewords[8] > 1000 && errors.overhead_errors > 0 && errors.parity_errors > 0,
+          "error patterns do not cover 8 errors, overhead and parity");
+  r.check(nine_words > 0 && nine_flagged == nine_words, "%llu of %llu words of the 9-error row flagged",
+          static_cast<unsigned long long>(nine_flagged), static_cast<unsigned long long>(nine_words));
+  const uint32_t uncorrectable = b.read(DSN_REG_UNCORR_CW);
+  r.check(uncorrectable == 1 && b.model->counters().uncorrectable_codewords == 1,
+          "UNCORR_CW reads %u, model %llu, one 9-error codeword sent", uncorrectable,
+          static_cast<unsigned long long>(b.model->counters().uncorrectable_codewords));
+}
+
+// ---------------------------------------------------------------------------
+// Post-FEC target on the RTL
+
+void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
+  const uint64_t frames = frames_scaled(o, 880);
+  Bench b(r, o, (frames + 60) * kFrame * 2);
+  loop_start(b, 4.5e-3);
+#ifdef TB_HAS_PROBE
+  QueueProbe probe(b);
+  b.each_cycle = [&probe] { probe.sample(); };
+#endif
+  run_frames(b, frames);
+  const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
+  const uint32_t early = b.read(DSN_REG_EARLY_DEP);
+  b.drain();
+  print_rx_summary(r, b);
+  check_counters(r, b);
+  const double payload_bits = static_cast<double>(b.rule.steady_words()) * dsn::kWordBits;
+  r.note("%.4g payload bits after the warm-up of %llu frames, %llu post-FEC payload bit errors, %llu flagged words, "
+         "%u overruns, %u early departures",
+         payload_bits, static_cast<unsigned long long>(warmup_for(4.5e-3)),
+         static_cast<unsigned long long>(b.rule.steady_bit_errors()),
+         static_cast<unsigned long long>(b.rule.flagged_words()), overruns, early);
+#ifdef TB_HAS_PROBE
+  for (const auto& peak : probe.peaks())
+    r.note("queue %s: peak %llu of %llu", peak.name.c_str(), static_cast<unsigned long long>(peak.peak),
+           static_cast<unsigned long long>(peak.depth));
+#else
+  r.fail("the queue probe (tb_probe.h) is not in this testbench, so the queue peaks are not reported");
+#endif
+  check_clean(r, b);
+  r.check(payload_bits >= 1e8 || o.scale < 1.0, "%.4g payload bits, at least 1e8 required", payload_bits);
+  r.check(b.rx.mismatched() == 0, "%llu words differ from the model", static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(overruns == 0, "%u overruns", overruns);
+}
+
+}  // namespace
+
 const std::vector<TestCase>& rx_test_cases() {
-  static const std::vector<TestCase> cases = {};
+  static const std::vector<TestCase> cases = {
+      {"lock_cold_staircase", test_lock_cold_staircase, Set::kCi},
+      {"lock_cold_rs", test_lock_cold_rs, Set::kCi},
+      {"lof_half_decoded_window", test_lof_half_decoded_window, Set::kCi},
+      {"row_flags_gapped", test_row_flags_gapped, Set::kCi},
+      {"row_flags_gapped_l3561", test_row_flags_gapped_l3561, Set::kCi},
+      {"mode_switch_start", test_mode_switch_start, Set::kCi},
+      {"mode_switch_middle", test_mode_switch_middle, Set::kCi},
+      {"mode_switch_last", test_mode_switch_last, Set::kCi},
+      {"rs_8_errors", test_rs_8_errors, Set::kCi},
+      {"post_fec_4.5e-3", test_post_fec_4p5e3, Set::kCi},
+  };
   return cases;
 }
 
