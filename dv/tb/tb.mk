@@ -16,7 +16,9 @@ TB_COVERAGE   ?= 0
 
 TB_MODEL_CPP := $(wildcard dv/model/dsn_*.cpp)
 TB_CHECK_CPP := $(TB_DIR)/tb_check.cpp
-TB_CPP       := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_bench.cpp $(wildcard $(TB_DIR)/tb_tests*.cpp) $(TB_CHECK_CPP)
+TB_CPP       := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_bench.cpp $(wildcard $(TB_DIR)/tb_tests*.cpp) $(TB_CHECK_CPP) \
+	$(TB_DIR)/tb_probe.cpp
+TB_VLT       := $(TB_DIR)/tb_probe.vlt
 TB_DEPS      := $(TB_CPP) $(wildcard $(TB_DIR)/*.h) dv/model/dsn_model.h $(TB_MODEL_CPP) $(TB_DIR)/tb.mk
 
 TB_INCLUDES := -I$(abspath $(TB_DIR)) -I$(abspath dv/model) -I$(abspath include)
@@ -52,15 +54,15 @@ tb-build: $(TB_BIN) $(TB_LITE_BIN)
 
 # The design is verilated again only when the RTL changes. The testbench sources are
 # compiled by the generated makefile, which tracks their headers.
-$(TB_BUILD)/Vdsn_fec.mk: $(RTL_F) $(TB_RTL_SOURCES)
+$(TB_BUILD)/Vdsn_fec.mk: $(RTL_F) $(TB_RTL_SOURCES) $(TB_VLT)
 	mkdir -p $(TB_BUILD)/coverage
-	$(TB_VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD) -f $(RTL_F) \
+	$(TB_VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD) $(TB_VLT) -f $(RTL_F) \
 		$(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
-$(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES)
+$(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES) $(TB_VLT)
 	mkdir -p $(TB_LITE_BUILD)/coverage
 	$(TB_VERILATOR) $(TB_VERILATOR_FLAGS) +define+DSN_LITE -CFLAGS -DDSN_LITE --Mdir $(TB_LITE_BUILD) \
-		-f $(RTL_LITE_F) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
+		$(TB_VLT) -f $(RTL_LITE_F) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
 $(TB_BIN): $(TB_BUILD)/Vdsn_fec.mk $(TB_DEPS)
 	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(TB_MAKE_FLAGS) Vdsn_fec
