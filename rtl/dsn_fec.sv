@@ -342,7 +342,7 @@ module dsn_fec
       .rs_flip_i(rs_flip),
       .rs_flip_valid_i(rs_flip_valid),
       .rs_flip_ready_o(rs_flip_ready),
-      .flips_idle_o(flips_idle),
+      .sc_flips_idle_o(flips_idle),
       .flip_count_o(flip_count),
       .early_o(early_event)
   );

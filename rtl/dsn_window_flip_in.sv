@@ -26,8 +26,9 @@ module dsn_window_flip_in
     output logic  [    MACROS-1:0][LANES-1:0]                       push_o,
     output logic  [    MACROS-1:0][LANES-1:0][$clog2(WIN_ROWS)-1:0] push_row_o,
     output logic  [    MACROS-1:0][LANES-1:0][      WORD_BIT_W-2:0] push_bit_o,
+    output logic                                                    push_sc_o,
     input  logic  [    MACROS-1:0]                                  room_i,
-    output logic                                                    idle_o
+    output logic                                                    sc_idle_o
 );
 
   localparam int unsigned ROW_W = $clog2(WIN_ROWS);
@@ -74,6 +75,8 @@ module dsn_window_flip_in
   logic                                      fifo_pop;
   logic                                      fifo_ready;
   flip_t [   FLIP_GROUP-1:0]                 head_flip;
+  logic  [       GROUPS-1:0]                 fifo_sc;
+  logic  [GROUP_COUNT_W-1:0]                 fifo_sc_used;
 
   assign fifo_ready = fifo_used != '0;
   assign head_flip  = fifo[fifo_head];
@@ -84,10 +87,13 @@ module dsn_window_flip_in
       fifo_tail <= '0;
       fifo_used <= '0;
       fifo_full <= 1'b0;
+      fifo_sc_used <= '0;
     end else begin
       if (accept) begin
         fifo_tail <= fifo_tail + 1'b1;
       end
+      fifo_sc_used <= fifo_sc_used + GROUP_COUNT_W'(accept && !grant_rs)
+          - GROUP_COUNT_W'(fifo_pop && fifo_sc[fifo_head]);
       if (fifo_pop) begin
         fifo_head <= fifo_head + 1'b1;
       end
@@ -99,7 +105,8 @@ module dsn_window_flip_in
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      fifo[fifo_tail] <= grant_rs ? rs_flip_i : sc_flip_i;
+      fifo[fifo_tail]    <= grant_rs ? rs_flip_i : sc_flip_i;
+      fifo_sc[fifo_tail] <= !grant_rs;
     end
   end
 
@@ -116,6 +123,7 @@ module dsn_window_flip_in
 
   // Decode stage
   logic                               decode_valid;
+  logic                               decode_sc;
   flip_t [FLIP_GROUP-1:0]             decode_flip;
   logic  [FLIP_GROUP-1:0][ ROW_W-1:0] decode_row;
   logic  [FLIP_GROUP-1:0][BANK_W-1:0] decode_bank;
@@ -127,8 +135,10 @@ module dsn_window_flip_in
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decode_valid <= 1'b0;
+      decode_sc    <= 1'b0;
     end else if (fifo_pop) begin
       decode_valid <= 1'b1;
+      decode_sc    <= fifo_sc[fifo_head];
     end else if (split_load) begin
       decode_valid <= 1'b0;
     end
@@ -158,6 +168,7 @@ module dsn_window_flip_in
   logic [FLIP_GROUP-1:0][HALF_BIT_W-1:0] bit_index;
   logic [FLIP_GROUP-1:0]                 taken;
   logic                                  split_free;
+  logic                                  split_sc;
 
   always_comb begin
     taken = '0;
@@ -188,8 +199,10 @@ module dsn_window_flip_in
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= '0;
+      pending  <= '0;
+      split_sc <= 1'b0;
     end else if (split_load) begin
+      split_sc <= decode_sc;
       for (int i = 0; i < FLIP_GROUP; i++) begin
         pending[i] <= decode_flip[i].valid;
       end
@@ -208,7 +221,8 @@ module dsn_window_flip_in
     end
   end
 
-  assign idle_o = !fifo_ready && !decode_valid && !(|pending);
+  assign push_sc_o = split_sc;
+  assign sc_idle_o = fifo_sc_used == '0 && !(decode_valid && decode_sc) && !(split_sc && |pending);
 
 `ifndef SYNTHESIS
   a_sc_held :
@@ -219,6 +233,9 @@ module dsn_window_flip_in
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(sc_ready_o && rs_ready_o));
+
+  a_sc_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_sc_used <= fifo_used);
 
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

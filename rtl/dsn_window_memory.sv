@@ -31,7 +31,7 @@ module dsn_window_memory
     input  flip_t       [FLIP_GROUP-1:0] rs_flip_i,
     input  logic                         rs_flip_valid_i,
     output logic                         rs_flip_ready_o,
-    output logic                         flips_idle_o,
+    output logic                         sc_flips_idle_o,
     output flip_count_t                  flip_count_o,
     output logic                         early_o
 );
@@ -178,8 +178,9 @@ module dsn_window_memory
   logic [MACROS-1:0][FLIP_LANES-1:0]                  push;
   logic [MACROS-1:0][FLIP_LANES-1:0][      ROW_W-1:0] push_row;
   logic [MACROS-1:0][FLIP_LANES-1:0][HALF_W_BITS-1:0] push_bit;
+  logic                                               push_sc;
   logic [MACROS-1:0]                                  queue_room;
-  logic                                               input_idle;
+  logic                                               input_sc_idle;
 
   dsn_window_flip_in #(
       .flip_t(flip_t),
@@ -198,8 +199,9 @@ module dsn_window_memory
       .push_o(push),
       .push_row_o(push_row),
       .push_bit_o(push_bit),
+      .push_sc_o(push_sc),
       .room_i(queue_room),
-      .idle_o(input_idle)
+      .sc_idle_o(input_sc_idle)
   );
 
   // Banks
@@ -216,7 +218,7 @@ module dsn_window_memory
   logic [   MACROS-1:0]                    rmw_we;
   logic [   MACROS-1:0][        ROW_W-1:0] rmw_addr;
   logic [   MACROS-1:0][       HALF_W-1:0] rmw_wdata;
-  logic [   MACROS-1:0]                    rmw_idle;
+  logic [   MACROS-1:0]                    rmw_sc_idle;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_ones;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_zeros;
 
@@ -283,6 +285,7 @@ module dsn_window_memory
           .push_i(push[M]),
           .push_row_i(push_row[M]),
           .push_bit_i(push_bit[M]),
+          .push_sc_i(push_sc),
           .room_o(queue_room[M]),
           .free_i(macro_free[M]),
           .ce_o(rmw_ce[M]),
@@ -292,7 +295,7 @@ module dsn_window_memory
           .rdata_i(rdata),
           .ones_o(macro_ones[M]),
           .zeros_o(macro_zeros[M]),
-          .idle_o(rmw_idle[M]),
+          .sc_idle_o(rmw_sc_idle[M]),
           .access_i(bank_read[b] || bank_write[b]),
           .access_row_i(bank_row[b])
       );
@@ -420,7 +423,8 @@ module dsn_window_memory
     end
   end
 
-  assign flips_idle_o = input_idle && (&rmw_idle);
+  // Staircase flips only, RS corrections keep their own timing
+  assign sc_flips_idle_o = input_sc_idle && (&rmw_sc_idle);
 
 `ifndef SYNTHESIS
   a_addr_tracks :

@@ -1,7 +1,8 @@
 // Data flips of one window macro. Flips wait in a queue, consecutive flips to one macro row
 // are combined into an XOR mask (up to four taken from the queue a cycle), and each mask is
 // applied by a read and a write in cycles where the arrival write and the departure read
-// leave the macro free. One read-modify-write is in flight at a time.
+// leave the macro free. One read-modify-write is in flight at a time. Staircase flips are
+// tagged and counted apart from RS flips, so that the scheduler can check their landing.
 module dsn_window_rmw #(
     parameter int unsigned DEPTH  = 64,
     parameter int unsigned PUSHES = 16,
@@ -18,6 +19,7 @@ module dsn_window_rmw #(
     input  logic [      PUSHES-1:0]                    push_i,
     input  logic [      PUSHES-1:0][ $clog2(ROWS)-1:0] push_row_i,
     input  logic [      PUSHES-1:0][$clog2(WIDTH)-1:0] push_bit_i,
+    input  logic                                       push_sc_i,
     output logic                                       room_o,
     // macro port, used only when free_i
     input  logic                                       free_i,
@@ -29,7 +31,7 @@ module dsn_window_rmw #(
     // committed flips by old value
     output logic [ $clog2(WIDTH):0]                    ones_o,
     output logic [ $clog2(WIDTH):0]                    zeros_o,
-    output logic                                       idle_o,
+    output logic                                       sc_idle_o,
     // another access to a row of this macro, for the hazard checks
     input  logic                                       access_i,
     input  logic [$clog2(ROWS)-1:0]                    access_row_i
@@ -50,6 +52,7 @@ module dsn_window_rmw #(
   } rmw_state_e;
 
   typedef struct packed {
+    logic             sc;
     logic [ROW_W-1:0] row;
     logic [BIT_W-1:0] bit_index;
   } entry_t;
@@ -59,7 +62,9 @@ module dsn_window_rmw #(
   logic   [PTR_W-1:0] head;
   logic   [PTR_W-1:0] tail;
   logic   [  PTR_W:0] used;
+  logic   [  PTR_W:0] sc_used;
   logic   [  PTR_W:0] pops;
+  logic   [  PTR_W:0] sc_pops;
   entry_t [ POPS-1:0] front;
   logic   [ POPS-1:0] front_valid;
   logic   [  PTR_W:0] pushes;
@@ -80,25 +85,28 @@ module dsn_window_rmw #(
     for (int lane = 0; lane < int'(PUSHES); lane++) begin
       if (push_i[lane]) begin
         queue[tail+PTR_W'($countones(push_i&((PUSHES'(1)<<lane)-1'b1)))] <=
-            '{row: push_row_i[lane], bit_index: push_bit_i[lane]};
+            '{sc: push_sc_i, row: push_row_i[lane], bit_index: push_bit_i[lane]};
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= '0;
-      tail <= '0;
-      used <= '0;
+      head    <= '0;
+      tail    <= '0;
+      used    <= '0;
+      sc_used <= '0;
     end else begin
-      tail <= tail + PTR_W'(pushes);
-      head <= head + PTR_W'(pops);
-      used <= used + pushes - pops;
+      tail    <= tail + PTR_W'(pushes);
+      head    <= head + PTR_W'(pops);
+      used    <= used + pushes - pops;
+      sc_used <= sc_used + (push_sc_i ? pushes : '0) - sc_pops;
     end
   end
 
   // Combining
   logic             gather_valid;
+  logic             gather_sc;
   logic [ROW_W-1:0] gather_row;
   logic [WIDTH-1:0] gather_mask;
   logic             queue_ready;
@@ -114,6 +122,7 @@ module dsn_window_rmw #(
 
   // In-flight access
   rmw_state_e             state;
+  logic                   flight_sc;
   logic       [ROW_W-1:0] flight_row;
   logic       [WIDTH-1:0] flight_mask;
   logic       [WIDTH-1:0] hold;
@@ -131,12 +140,14 @@ module dsn_window_rmw #(
     logic hit;
     open     = 1'b1;
     pops     = '0;
+    sc_pops  = '0;
     run_mask = '0;
     for (int k = 0; k < int'(POPS); k++) begin
       hit    = keep ? front[k].row == gather_row : front[k].row == front[0].row;
       open   = open && front_valid[k] && hit;
       run[k] = open;
       pops   = pops + (PTR_W + 1)'(open);
+      sc_pops = sc_pops + (PTR_W + 1)'(open && front[k].sc);
       if (open) begin
         run_mask = run_mask ^ (WIDTH'(1) << front[k].bit_index);
       end
@@ -147,9 +158,11 @@ module dsn_window_rmw #(
     if (!rst_n) begin
       gather_valid <= 1'b0;
       gather_row   <= '0;
+      gather_sc    <= 1'b0;
     end else if (run[0]) begin
       gather_valid <= 1'b1;
       gather_row   <= base_row;
+      gather_sc    <= (keep && gather_sc) || sc_pops != '0;
     end else if (issue) begin
       gather_valid <= 1'b0;
     end
@@ -165,12 +178,14 @@ module dsn_window_rmw #(
     if (!rst_n) begin
       state      <= RMW_IDLE;
       flight_row <= '0;
+      flight_sc  <= 1'b0;
     end else begin
       case (state)
         RMW_IDLE: begin
           if (issue) begin
             state      <= RMW_READ;
             flight_row <= gather_row;
+            flight_sc  <= gather_sc;
           end
         end
         RMW_READ: begin
@@ -264,11 +279,15 @@ module dsn_window_rmw #(
     return total;
   endfunction
 
-  assign idle_o = !queue_ready && !gather_valid && state == RMW_IDLE;
+  assign sc_idle_o = sc_used == '0 && !(gather_valid && gather_sc)
+      && !(state != RMW_IDLE && flight_sc);
 
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) pushes != '0 |-> room_o);
+
+  a_sc_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_used <= used);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pops <= used);

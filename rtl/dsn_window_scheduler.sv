@@ -332,25 +332,11 @@ module dsn_window_scheduler #(
     end
   end
 
-  // The window memory's idle flag also covers RS corrections, so the landing check
-  // applies only to periods that sent staircase flips.
-  logic assert_flips_sent_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assert_flips_sent_q <= 1'b0;
-    end else if (period_start) begin
-      assert_flips_sent_q <= 1'b0;
-    end else if (flip_valid_o && flip_ready_i) begin
-      assert_flips_sent_q <= 1'b1;
-    end
-  end
-
   // Every flip of a period has landed by s + T_SCHED
   flips_landed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED)
-      |-> (flips_idle_i || !assert_flips_sent_q) && addr_empty && route_empty && queues_empty_i);
+      |-> flips_idle_i && addr_empty && route_empty && queues_empty_i);
 
   no_flip_late_a :
   assert property (@(posedge clk) disable iff (!rst_n)
