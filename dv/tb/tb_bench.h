@@ -36,6 +36,7 @@ class Bench {
   // Runs until `done` holds; a run past `limit` cycles fails the test
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   uint64_t cycle() const { return cycle_; }
+  Vdsn_fec* top() const { return top_.get(); }
 
   // rst_n low for `cycles`, released, and the two synchronizing edges
   void power_on(int cycles = 4);

@@ -6,10 +6,7 @@
 
 #include "tb_test_util.h"
 
-#if __has_include("tb_probe.h")
 #include "tb_probe.h"
-#define TB_HAS_PROBE 1
-#endif
 
 namespace tb {
 
@@ -443,10 +440,8 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   const uint64_t frames = frames_scaled(o, 880);
   Bench b(r, o, (frames + 60) * kFrame * 2);
   loop_start(b, 4.5e-3);
-#ifdef TB_HAS_PROBE
-  QueueProbe probe(b);
+  QueueProbe probe(b.top());
   b.each_cycle = [&probe] { probe.sample(); };
-#endif
   run_frames(b, frames);
   const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
   const uint32_t early = b.read(DSN_REG_EARLY_DEP);
@@ -459,13 +454,10 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
          payload_bits, static_cast<unsigned long long>(warmup_for(4.5e-3)),
          static_cast<unsigned long long>(b.rule.steady_bit_errors()),
          static_cast<unsigned long long>(b.rule.flagged_words()), overruns, early);
-#ifdef TB_HAS_PROBE
-  for (const auto& peak : probe.peaks())
-    r.note("queue %s: peak %llu of %llu", peak.name.c_str(), static_cast<unsigned long long>(peak.peak),
-           static_cast<unsigned long long>(peak.depth));
-#else
-  r.fail("the queue probe (tb_probe.h) is not in this testbench, so the queue peaks are not reported");
-#endif
+  for (const QueueLevel& level : probe.peaks()) {
+    r.note("queue %s: peak %u of %u", level.name.c_str(), level.peak, level.depth);
+    r.check(level.peak <= level.depth, "queue %s above its depth", level.name.c_str());
+  }
   check_clean(r, b);
   r.check(payload_bits >= 1e8 || o.scale < 1.0, "%.4g payload bits, at least 1e8 required", payload_bits);
   r.check(b.rx.mismatched() == 0, "%llu words differ from the model", static_cast<unsigned long long>(b.rx.mismatched()));
