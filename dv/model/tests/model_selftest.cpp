@@ -965,11 +965,28 @@ void test_link_errors() {
 void test_link_realign() {
   RxConfig rc = staircase_config();
   Link link(rc, "realign");
-  for (int f = 0; f < 10; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  for (int f = 0; f < 16; ++f) link.send(kPayloadWords, Mode::kStaircase);
   // the line slips by 200 bits
   link.offset = 200;
-  for (int f = 0; f < 24; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  uint64_t flush_cycle = 0;
+  for (int f = 0; f < 24; ++f) {
+    link.send(kPayloadWords, Mode::kStaircase);
+    if (!flush_cycle && link.rx.counters().flushes >= 2) flush_cycle = link.cycle;
+  }
   link.finish();
+
+  // Words sent before the slip that leave after the lock-loss flush: those of
+  // frozen blocks leave unflagged, those of the blocks still in decode are flagged.
+  // Delivery starts with frame 2.
+  int kept = 0, dropped = 0, delivered = 0;
+  for (const ClientOut& c : link.got) {
+    if (c.user & kUserFrameStart) ++delivered;
+    if (delivered > 14 || c.cycle <= flush_cycle) continue;
+    ++((c.user & kUserUnprotected) ? dropped : kept);
+  }
+  check(flush_cycle > 0 && kept > 0 && dropped > 0,
+        "flush: frozen blocks keep their protection (" + std::to_string(kept) + " words unflagged, " +
+            std::to_string(dropped) + " flagged after the flush)");
   const Counters k = link.rx.counters();
   const RxStatus st = link.rx.status();
   // flushes: first lock, multiframe lock lost at the old place, new place
@@ -1067,6 +1084,38 @@ void test_link_stop_and_overflow() {
   for (const ClientOut& c : link.got) latency_ok &= c.cycle > 0;
   check(d.bit_errors == 0 && d.order_ok && d.cycles_ok && latency_ok && d.frames >= 26,
         "line stopped for 20,000 cycles mid-frame: " + describe(d));
+
+  // The block in mid-arrival at the stop (block 6, frame 11 slot 244 to frame 13 slot
+  // 241) starts to leave before it is complete, so every word of it is flagged, also
+  // after the stop. The blocks around it are protected.
+  auto block_of = [](int frame, int byte) {
+    const int row = byte / (kInfoBytes - kOhBytes);
+    const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
+    return (kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize;
+  };
+  int frame = d.first_frame - 1, word = 0;
+  int in_stopped = 0, stopped_flagged = 0, around = 0, around_flagged = 0;
+  for (const ClientOut& g : link.got) {
+    if (g.user & kUserFrameStart) {
+      ++frame;
+      word = 0;
+    }
+    const int low = block_of(frame, kWordBytes * word);
+    const int high = block_of(frame, kWordBytes * word + kWordBytes - 1);
+    const bool flagged = (g.user & kUserUnprotected) != 0;
+    if (low <= 6 && high >= 6) {
+      ++in_stopped;
+      stopped_flagged += flagged;
+    } else if (low >= 3 && high <= 9) {
+      ++around;
+      around_flagged += flagged;
+    }
+    ++word;
+  }
+  check(in_stopped > 400 && stopped_flagged == in_stopped && around > 1000 && around_flagged == 0,
+        "line stop: the block in mid-arrival is flagged whole (" + std::to_string(stopped_flagged) + " of " +
+            std::to_string(in_stopped) + "), blocks 3 to 9 around it are not (" + std::to_string(around_flagged) +
+            " of " + std::to_string(around) + ")");
 
   // L above the memory at one word a cycle: words leave early, flagged
   RxConfig rl = staircase_config();
