@@ -11,7 +11,6 @@ module dsn_rs_correct #(
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic load_i,
-    input logic flush_i,
     input dsn_rs_pkg::rs_row_info_t row_info_i,
     input logic [dsn_rs_pkg::CODEWORDS-1:0] uncorrectable_i,
     input logic [dsn_rs_pkg::CODEWORDS-1:0][dsn_rs_pkg::ERROR_COUNT_W-1:0] error_count_i,
@@ -88,7 +87,6 @@ module dsn_rs_correct #(
   logic                           push;
   bank_t                          bank;
   bank_t  [     PENDING_ROWS-1:0] pending;
-  logic                           cancelled;
   logic                           issuing;
   logic   [           SLOT_W-1:0] slot;
   logic   [          GROUP_W-1:0] group;
@@ -113,17 +111,17 @@ module dsn_rs_correct #(
   assign output_free    = !fix_valid_o || fix_ready_i;
   assign stage_advance  = stage_valid && output_free;
   assign stage_free     = !stage_valid || stage_advance;
-  assign issue          = issuing && stage_free && !flush_i;
+  assign issue          = issuing && stage_free;
   assign group_last     = (group == GROUP_W'(LANE_GROUPS - 1));
   assign slot_last      = (slot == SLOT_W'(RS_T - 1)) || !bank.slot_used[slot+1'b1];
   assign row_done       = active && !issuing && !stage_valid && !fix_valid_o;
   assign active_free    = !active || row_done;
   assign pending_any    = (pending_count != '0);
-  assign start_pending  = active_free && pending_any && !flush_i;
-  assign start_incoming = active_free && !pending_any && load_i && !flush_i;
+  assign start_pending  = active_free && pending_any;
+  assign start_incoming = active_free && !pending_any && load_i;
   assign start          = start_pending || start_incoming;
   assign start_bank     = start_pending ? pending[pending_read] : incoming;
-  assign push           = load_i && !start_incoming && !flush_i;
+  assign push           = load_i && !start_incoming;
   assign busy_o         = (pending_count == PENDING_COUNT_W'(PENDING_ROWS)) && !start_pending;
 
   always_comb begin
@@ -158,52 +156,39 @@ module dsn_rs_correct #(
       group         <= '0;
       stage_valid   <= 1'b0;
       corrected     <= '0;
-      cancelled     <= 1'b0;
     end else begin
-      if (flush_i) begin
-        // a group already offered stays until it is taken
-        pending_count <= '0;
-        pending_read  <= '0;
-        pending_write <= '0;
-        cancelled     <= active;
-        issuing       <= 1'b0;
-        stage_valid   <= 1'b0;
-        if (row_done) active <= 1'b0;
+      if (push) pending_write <= pending_write + 1'b1;
+      if (start_pending) pending_read <= pending_read + 1'b1;
+      if (push && !start_pending) begin
+        pending_count <= pending_count + 1'b1;
+      end else if (start_pending && !push) begin
+        pending_count <= pending_count - 1'b1;
+      end
+      if (start) begin
+        active    <= 1'b1;
+        issuing   <= start_bank.slot_used[0];
+        slot      <= '0;
+        group     <= '0;
+        corrected <= '0;
       end else begin
-        if (push) pending_write <= pending_write + 1'b1;
-        if (start_pending) pending_read <= pending_read + 1'b1;
-        if (push && !start_pending) begin
-          pending_count <= pending_count + 1'b1;
-        end else if (start_pending && !push) begin
-          pending_count <= pending_count - 1'b1;
-        end
-        if (start) begin
-          active    <= 1'b1;
-          cancelled <= 1'b0;
-          issuing   <= start_bank.slot_used[0];
-          slot      <= '0;
-          group     <= '0;
-          corrected <= '0;
-        end else begin
-          if (row_done) active <= 1'b0;
-          if (stage_advance) begin
-            corrected <= corrected + CORRECTED_COUNT_W'(group_count);
-          end
-          if (issue) begin
-            if (group_last) begin
-              group   <= '0;
-              slot    <= slot + 1'b1;
-              issuing <= !slot_last;
-            end else begin
-              group <= group + 1'b1;
-            end
-          end
+        if (row_done) active <= 1'b0;
+        if (stage_advance) begin
+          corrected <= corrected + CORRECTED_COUNT_W'(group_count);
         end
         if (issue) begin
-          stage_valid <= 1'b1;
-        end else if (stage_advance) begin
-          stage_valid <= 1'b0;
+          if (group_last) begin
+            group   <= '0;
+            slot    <= slot + 1'b1;
+            issuing <= !slot_last;
+          end else begin
+            group <= group + 1'b1;
+          end
         end
+      end
+      if (issue) begin
+        stage_valid <= 1'b1;
+      end else if (stage_advance) begin
+        stage_valid <= 1'b0;
       end
     end
   end
@@ -247,7 +232,7 @@ module dsn_rs_correct #(
     if (!rst_n) begin
       fix_valid_o <= 1'b0;
     end else if (output_free) begin
-      fix_valid_o <= stage_valid && flips_any && !flush_i;
+      fix_valid_o <= stage_valid && flips_any;
     end
   end
 
@@ -262,9 +247,9 @@ module dsn_rs_correct #(
       corrected_bytes_o <= '0;
       uncorrectable_o   <= '0;
     end else begin
-      row_flag_o.valid   <= row_done && !cancelled;
+      row_flag_o.valid   <= row_done;
       row_flag_o.decoded <= 1'b1;
-      if (row_done && !cancelled) begin
+      if (row_done) begin
         logic [CODEWORD_COUNT_W-1:0] failed;
         failed = '0;
         for (int unsigned lane = 0; lane < CODEWORDS; lane++) begin

@@ -45,9 +45,6 @@ module dsn_rs_decoder #(
     rs_row_info_t                                     bm_info;
     rs_row_info_t                                     chien_info;
     logic                                             correct_busy;
-    logic                                             flush;
-    logic                                             bm_cancel;
-    logic                                             chien_cancel;
     logic                                             correct_load;
 
     dsn_rs_syndrome #(
@@ -59,8 +56,7 @@ module dsn_rs_decoder #(
         .in_addr_i       (in_addr_i),
         .syndrome_valid_o(syndrome_valid),
         .syndrome_o      (syndrome),
-        .row_info_o      (syndrome_info),
-        .flush_o         (flush)
+        .row_info_o      (syndrome_info)
     );
 
     // Row context per stage
@@ -69,23 +65,9 @@ module dsn_rs_decoder #(
       if (bm_done[0]) chien_info <= bm_info;
     end
 
-    // A flush drops every row not yet handed to the correction stage
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bm_cancel    <= 1'b0;
-        chien_cancel <= 1'b0;
-      end else begin
-        if (flush) begin
-          bm_cancel    <= 1'b1;
-          chien_cancel <= 1'b1;
-        end else begin
-          if (syndrome_valid) bm_cancel <= 1'b0;
-          if (bm_done[0]) chien_cancel <= bm_cancel;
-        end
-      end
-    end
-
-    assign correct_load = chien_done[0] && !chien_cancel && !flush;
+    // A row whose last word arrived before a flush is still decoded and corrected, since its
+    // words stay in the window until they depart
+    assign correct_load = chien_done[0];
 
     for (genvar c = 0; c < CODEWORDS; c++) begin : g_lane
       dsn_rs_bm u_bm (
@@ -122,7 +104,6 @@ module dsn_rs_decoder #(
         .clk              (clk),
         .rst_n            (rst_n),
         .load_i           (correct_load),
-        .flush_i          (flush),
         .row_info_i       (chien_info),
         .uncorrectable_i  (uncorrectable),
         .error_count_i    (error_count),
@@ -148,12 +129,8 @@ module dsn_rs_decoder #(
         row_end_cycle.delete();
       end else begin
         cycle <= cycle + 1;
-        if (flush) begin
-          row_end_cycle.delete();
-        end else begin
-          if (syndrome_valid) row_end_cycle.push_back(cycle);
-          if (row_flag_o.valid && row_end_cycle.size() != 0) void'(row_end_cycle.pop_front());
-        end
+        if (syndrome_valid) row_end_cycle.push_back(cycle);
+        if (row_flag_o.valid && row_end_cycle.size() != 0) void'(row_end_cycle.pop_front());
       end
     end
 

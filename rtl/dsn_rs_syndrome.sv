@@ -17,8 +17,7 @@ module dsn_rs_syndrome #(
     input logic [dsn_fec_pkg::WIN_ADDR_W-1:0] in_addr_i,
     output logic syndrome_valid_o,
     output dsn_rs_pkg::syndrome_set_t syndrome_o,
-    output dsn_rs_pkg::rs_row_info_t row_info_o,
-    output logic flush_o
+    output dsn_rs_pkg::rs_row_info_t row_info_o
 );
 
   import dsn_fec_pkg::*;
@@ -215,7 +214,6 @@ module dsn_rs_syndrome #(
     end
   end
 
-  assign flush_o = flush_q;
 
 `ifndef SYNTHESIS
   a_index_range :
