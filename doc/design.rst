@@ -75,6 +75,60 @@ which is the word's arrival. The aligner numbers the valid words, and that
 number modulo 2,560 is the word's window address, so every unit can turn a
 (block, row, bit) into a memory address without asking the memory.
 
+Receive mode and protection
+---------------------------
+
+The aligner keeps a mode-known bit beside the receive mode. A flush or a
+receive reset clears it, and it is set at the first multiframe boundary in
+lock that has a force or a vote that is not a tie, or in the frame that
+completes the lock when ``RX_MODE.FORCE`` is 2 or 3. While it is clear the
+mode reads staircase and every word carries ``mode_unknown``. No other unit
+needs a mode of its own for this. The RS decoder takes a row only in RS mode,
+and RS mode is always known. The scheduler counts an unknown word like a word
+out of lock, so its block is not whole and neither it nor the block after it
+is protected. The window memory stores the bit with each word's frame
+fields, and the deframer flags a client word with ``tuser[1]`` when any
+of its frame words had it, the same way as an early departure.
+
+Protection is decided in ``dsn_sched_period``. A block becomes protected when
+its last word arrives, but not if its flags were already taken for its
+departure (F_LEAD cycles before its first word leaves), since a block that
+starts to depart before it is complete is never decoded. Taking the flags
+also freezes the block. A flush clears the protection of every block that is
+not frozen. Frozen blocks have had their flags sent, and their remaining words
+leave with those flags.
+
+Two cases need care after a flush. When the lock comes back in the middle of
+a block, that block's start word arrived out of lock and made no record. The
+first word in lock then makes a record for the block it lies in (the first
+word of frame *f* is in block *f* div 2), which is never whole. Without it no
+flags would be sent for the block, and the deframer would use the flags it
+still holds for an older block with the same 3-bit tag. The second case is the
+syndrome store. A new block normally reuses the slot that a column load has
+already mapped to it, but after a flush the same tag and block number can
+come back (for instance after a far-end restart at MFAS 0). A flush therefore
+marks every mapping stale, and a stale mapping is never reused.
+
+The same restart can give a new block the tag of a block whose words are
+still in the window and whose flags were not sent yet. The scheduler then
+sends flags for the old block first, as an orphan with no protection and no
+rows, which is what the flush left it with.
+
+The RS decoder finishes every row whose last word arrived before a flush.
+Only the row in mid-arrival is dropped, because its words after the flush
+belong to another stream.
+
+Flip landing
+------------
+
+The staircase and RS flips share the window memory's group FIFO, split stage
+and macro queues. Each group carries a bit that says which decoder sent it,
+and each macro queue counts its staircase entries, so the memory can report
+when no staircase flip is pending while RS corrections are still on their way.
+The scheduler's landing check (every flip of a period has landed by
+*s* + T_SCHED) reads that report, so RS traffic neither hides nor fakes a late
+staircase flip.
+
 The decode core
 ---------------
 

@@ -150,25 +150,27 @@ package dsn_fec_pkg;
 
   // Aligned receive word, from the aligner to the decode units
   typedef struct packed {
+    logic                     mode_unknown;  // no vote or force since the last flush
     logic                     valid;
     logic [WORD_W-1:0]        data;
-    logic [WIN_ADDR_W-1:0]    addr;         // window address, valid words mod 2560
+    logic [WIN_ADDR_W-1:0]    addr;          // window address, valid words mod 2560
     logic [WORD_INDEX_W-1:0]  word_index;
-    logic [FRAME_INDEX_W-1:0] frame_index;  // MFAS of the frame
+    logic [FRAME_INDEX_W-1:0] frame_index;   // MFAS of the frame
     logic                     mf_locked;
-    fec_mode_e                mode;         // receive mode of the frame
-    logic                     flush;        // pulse, may come without valid
+    fec_mode_e                mode;          // receive mode of the frame
+    logic                     flush;         // pulse, may come without valid
   } rx_word_t;
 
   // Word leaving the window memory, to the deframer
   typedef struct packed {
+    logic                     mode_unknown;
     logic                     valid;
     logic [WORD_W-1:0]        data;
     logic [WORD_INDEX_W-1:0]  word_index;
     logic [FRAME_INDEX_W-1:0] frame_index;
     logic                     mf_locked;
     fec_mode_e                mode;
-    logic                     early;        // left before its time
+    logic                     early;         // left before its time
   } dep_word_t;
 
   // Transmit frame word, framer to encoders and back

@@ -348,6 +348,7 @@ module dsn_rx_aligner
   logic      [VOTE_W-1:0] votes_rs;
   logic      [VOTE_W-1:0] votes_staircase;
   fec_mode_e              mode;
+  logic                   mode_known;
 
   logic                   locked_next;
   mfas_t                  index_next;
@@ -355,6 +356,10 @@ module dsn_rx_aligner
   logic                   boundary;
   fec_mode_e              mode_next;
   fec_mode_e              mode_decided;
+  logic                   forced;
+  logic                   decided;
+  logic                   locking;
+  logic                   known_next;
   logic                   base_locked;
   logic                   base_last_valid;
 
@@ -388,6 +393,20 @@ module dsn_rx_aligner
 
   assign boundary = frame_start && locked_next && (index_next == '0);
 
+  // Nothing is decoded after a flush until the mode is known, because the staircase default
+  // would miscorrect an RS stream. A boundary makes it known by a force or by a vote that is
+  // not a tie, and a force also does so in the frame that completes the lock.
+  assign forced   = force_mode_i == FORCE_STAIRCASE || force_mode_i == FORCE_RS;
+  assign decided  = forced || votes_rs != votes_staircase;
+  assign locking  = frame_start && !base_locked && locked_next;
+
+  always_comb begin
+    known_next = mode_known && !s5_flush && !lost;
+    if ((boundary && decided) || (locking && forced)) begin
+      known_next = 1'b1;
+    end
+  end
+
   always_comb begin
     mode_decided = mode;
     if (force_mode_i == FORCE_STAIRCASE) begin
@@ -405,7 +424,7 @@ module dsn_rx_aligner
     mode_next = s5_flush ? MODE_STAIRCASE : mode;
     if (lost) begin
       mode_next = MODE_STAIRCASE;
-    end else if (boundary && !s5_flush) begin
+    end else if ((boundary || (locking && forced)) && !s5_flush) begin
       mode_next = mode_decided;
     end
   end
@@ -420,12 +439,14 @@ module dsn_rx_aligner
       votes_rs        <= '0;
       votes_staircase <= '0;
       mode            <= MODE_STAIRCASE;
+      mode_known      <= 1'b0;
       mf_lost_event_o <= 1'b0;
       mode_event_o    <= 1'b0;
     end else begin
       mf_lost_event_o <= lost;
       mode_event_o    <= s5_valid && (mode_next != mode);
       mode            <= mode_next;
+      mode_known      <= known_next;
       mf_locked       <= locked_next;
       mf_index        <= index_next;
 
@@ -478,25 +499,28 @@ module dsn_rx_aligner
   mfas_t                      out_frame;
   logic                       out_locked;
   fec_mode_e                  out_mode;
+  logic                       out_mode_unknown;
   logic      [    WORD_W-1:0] out_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
-      out_flush  <= 1'b0;
-      out_addr   <= '0;
-      out_index  <= '0;
-      out_frame  <= '0;
+      out_valid <= 1'b0;
+      out_flush <= 1'b0;
+      out_addr <= '0;
+      out_index <= '0;
+      out_frame <= '0;
       out_locked <= 1'b0;
-      out_mode   <= MODE_STAIRCASE;
+      out_mode <= MODE_STAIRCASE;
+      out_mode_unknown <= 1'b1;
     end else begin
-      out_valid  <= s5_valid;
-      out_flush  <= s5_valid && (s5_flush || lost);
-      out_addr   <= addr;
-      out_index  <= s5_index;
-      out_frame  <= locked_next ? index_next : '0;
+      out_valid <= s5_valid;
+      out_flush <= s5_valid && (s5_flush || lost);
+      out_addr <= addr;
+      out_index <= s5_index;
+      out_frame <= locked_next ? index_next : '0;
       out_locked <= locked_next;
-      out_mode   <= mode_next;
+      out_mode <= mode_next;
+      out_mode_unknown <= !known_next;
     end
   end
 
@@ -505,15 +529,16 @@ module dsn_rx_aligner
   end
 
   always_comb begin
-    word_o             = '0;
-    word_o.valid       = out_valid;
-    word_o.data        = out_data;
-    word_o.addr        = out_addr;
-    word_o.word_index  = out_index;
-    word_o.frame_index = out_frame;
-    word_o.mf_locked   = out_locked;
-    word_o.mode        = out_mode;
-    word_o.flush       = out_flush;
+    word_o              = '0;
+    word_o.valid        = out_valid;
+    word_o.data         = out_data;
+    word_o.addr         = out_addr;
+    word_o.word_index   = out_index;
+    word_o.frame_index  = out_frame;
+    word_o.mf_locked    = out_locked;
+    word_o.mode         = out_mode;
+    word_o.mode_unknown = out_mode_unknown;
+    word_o.flush        = out_flush;
   end
 
   assign in_frame_o  = in_frame;
@@ -554,6 +579,9 @@ module dsn_rx_aligner
 
   a_locked_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) mf_locked |-> 32'(mf_index) <= LAST_MFAS);
+
+  a_known_only_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_known |-> mf_locked);
 
   a_mode_steady_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)

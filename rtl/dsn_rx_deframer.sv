@@ -162,7 +162,8 @@ module dsn_rx_deframer
     end else begin
       s1_valid <= dep_i.valid;
       if (dep_i.valid) begin
-        s1_early <= dep_i.early;
+        // A word of a frame whose mode was not known is flagged as if it left early
+        s1_early <= dep_i.early || dep_i.mode_unknown;
         s1_locked <= dep_i.mf_locked;
         s1_mode <= dep_i.mode;
         s1_index <= dep_i.word_index;

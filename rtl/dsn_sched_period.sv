@@ -120,6 +120,17 @@ module dsn_sched_period #(
   assign start_tag    = tag_t'(start_block);
   assign complete_tag = tag_t'(complete_block);
 
+  // Lock gained in mid-block. The block has no start word in lock, so it gets a record that
+  // is never whole. Without it the deframer would flag its words with the flags of an older
+  // block that had the same tag. The first word of frame f > 0 lies in block f div 2. Frame
+  // 0 starts a new block, and its words ahead of the start word hold overhead only.
+  logic               partial_event;
+  logic [BLOCK_W-1:0] partial_block;
+  tag_t               partial_tag;
+
+  assign partial_block = BLOCK_W'(frame >> 1);
+  assign partial_tag   = tag_t'(partial_block);
+
   // Frame bases
   logic [          15:0][WIN_ADDR_W-1:0] frame_base_q;
   logic [WIN_ADDR_W-1:0]                 word_base;
@@ -172,6 +183,8 @@ module dsn_sched_period #(
       last_locked_q <= word_i.mf_locked;
     end
   end
+
+  assign partial_event = word_locked && !last_locked_q && frame != '0 && !start_event;
 
   // Predecessor of the completing block
   tag_t previous_tag;
@@ -229,16 +242,21 @@ module dsn_sched_period #(
   logic                             evict;
   tag_t                             evict_tag;
 
-  assign col_tag    = col_load_i.block + tag_t'(32'd1);
-  assign col_block  = block_q[col_load_i.block] + BLOCK_W'(32'd1);
-  assign col_mapped = tag_mapped_q[col_tag] && mapped_block_q[col_tag] == col_block;
+  // A mapping made before a flush is never reused, because its slot holds old syndromes
+  logic  [   TAGS-1:0]              stale_q;
+
+  assign col_tag = col_load_i.block + tag_t'(32'd1);
+  assign col_block = block_q[col_load_i.block] + BLOCK_W'(32'd1);
+  assign col_mapped = tag_mapped_q[col_tag] && !stale_q[col_tag]
+      && mapped_block_q[col_tag] == col_block;
 
   always_comb begin
     alloc       = 1'b0;
     alloc_tag   = start_tag;
     alloc_block = start_block;
     if (start_event) begin
-      alloc = !(tag_mapped_q[start_tag] && mapped_block_q[start_tag] == start_block);
+      alloc = !(tag_mapped_q[start_tag] && !stale_q[start_tag]
+          && mapped_block_q[start_tag] == start_block);
     end else if (col_load_i.valid && !col_mapped) begin
       alloc       = 1'b1;
       alloc_tag   = col_tag;
@@ -256,6 +274,7 @@ module dsn_sched_period #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_mapped_q    <= '0;
+      stale_q         <= '0;
       slot_used_q     <= '0;
       alloc_slot_q    <= '0;
       arriving_slot_q <= '0;
@@ -263,11 +282,15 @@ module dsn_sched_period #(
       if (alloc) begin
         if (evict) tag_mapped_q[evict_tag] <= 1'b0;
         tag_mapped_q[alloc_tag]   <= 1'b1;
+        stale_q[alloc_tag]        <= 1'b0;
         slot_used_q[alloc_slot_q] <= 1'b1;
         alloc_slot_q              <= slot_next(alloc_slot_q);
       end
       if (start_event) begin
         arriving_slot_q <= alloc ? alloc_slot_q : tag_slot_q[start_tag];
+      end
+      if (word_i.flush) begin
+        stale_q <= '1;
       end
     end
   end
@@ -284,6 +307,19 @@ module dsn_sched_period #(
   assign tag_mapped_o    = tag_mapped_q;
   assign arriving_slot_o = arriving_slot_q;
 
+  // A record replaced before its flags were sent. After a flush the block numbers can start
+  // again, so a new block can take the tag of a block whose words are still in the window.
+  // That block is not protected, so it is sent as an orphan with no rows.
+  logic overwrite;
+  tag_t overwrite_tag;
+  logic orphan_q;
+  tag_t orphan_tag_q;
+  logic orphan_now;
+
+  assign overwrite = (start_event && valid_q[start_tag] && !flags_done_q[start_tag])
+      || (partial_event && valid_q[partial_tag] && !flags_done_q[partial_tag]);
+  assign overwrite_tag = start_event ? start_tag : partial_tag;
+
   // Flag requests: an evicted block goes first, because its slot is cleared in this cycle
   logic            flag_now;
   tag_t            flag_tag;
@@ -292,11 +328,16 @@ module dsn_sched_period #(
   assign pending_all = flags_pending_q | ((freeze_now | depart_now) & ~flags_done_q);
 
   always_comb begin
-    flag_now = 1'b0;
-    flag_tag = '0;
+    flag_now   = 1'b0;
+    flag_tag   = '0;
+    orphan_now = 1'b0;
     if (evict && !flags_done_q[evict_tag] && valid_q[evict_tag]) begin
       flag_now = 1'b1;
       flag_tag = evict_tag;
+    end else if (!evict && orphan_q) begin
+      flag_now   = 1'b1;
+      flag_tag   = orphan_tag_q;
+      orphan_now = 1'b1;
     end else if (!evict) begin
       for (int unsigned tag = 0; tag < TAGS; tag++) begin
         if (flags_pending_q[tag] && !flag_now) begin
@@ -307,11 +348,24 @@ module dsn_sched_period #(
     end
   end
 
-  assign flag_valid_o     = flag_now;
-  assign flag_tag_o       = flag_tag;
-  assign flag_slot_o      = tag_slot_q[flag_tag];
-  assign flag_mapped_o    = tag_mapped_q[flag_tag] && mapped_block_q[flag_tag] == block_q[flag_tag];
-  assign flag_protected_o = protected_q[flag_tag];
+  assign flag_valid_o = flag_now;
+  assign flag_tag_o = flag_tag;
+  assign flag_slot_o = tag_slot_q[flag_tag];
+  assign flag_mapped_o = !orphan_now && tag_mapped_q[flag_tag]
+      && mapped_block_q[flag_tag] == block_q[flag_tag];
+  assign flag_protected_o = !orphan_now && protected_q[flag_tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_q     <= 1'b0;
+      orphan_tag_q <= '0;
+    end else if (overwrite) begin
+      orphan_q     <= 1'b1;
+      orphan_tag_q <= overwrite_tag;
+    end else if (orphan_now) begin
+      orphan_q <= 1'b0;
+    end
+  end
 
   // Record updates
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,16 +388,17 @@ module dsn_sched_period #(
       flush_o <= word_i.flush;
 
       // freezing and departures
-      frozen_q <= frozen_q | freeze_now;
+      // a block also freezes when its flags are taken for its departure
+      frozen_q <= frozen_q | freeze_now | depart_now;
       departed_q <= departed_q | depart_now;
       flags_pending_q <= pending_all;
-      if (flag_now) begin
+      if (flag_now && !orphan_now) begin
         flags_done_q[flag_tag]    <= 1'b1;
         flags_pending_q[flag_tag] <= 1'b0;
       end
 
-      // lock lost while a block arrives
-      if (word_i.valid && !word_i.mf_locked) begin
+      // lock lost, or mode not known, while a block arrives
+      if (word_i.valid && (!word_i.mf_locked || word_i.mode_unknown)) begin
         lock_ok_q <= lock_ok_q & complete_q;
       end
 
@@ -351,14 +406,28 @@ module dsn_sched_period #(
         loaded_q[complete_i.block] <= 1'b1;
       end
 
+      // a block whose flags were already taken for its departure stays unprotected
       if (complete_event && valid_q[complete_tag] && block_q[complete_tag] == complete_block) begin
-        complete_q[complete_tag]  <= 1'b1;
-        protected_q[complete_tag] <= complete_protected;
+        complete_q[complete_tag] <= 1'b1;
+        protected_q[complete_tag] <= complete_protected && !departed_q[complete_tag]
+            && !depart_now[complete_tag];
+      end
+
+      if (partial_event) begin
+        valid_q[partial_tag]         <= 1'b1;
+        lock_ok_q[partial_tag]       <= 1'b0;
+        complete_q[partial_tag]      <= 1'b0;
+        loaded_q[partial_tag]        <= 1'b0;
+        protected_q[partial_tag]     <= 1'b0;
+        frozen_q[partial_tag]        <= 1'b0;
+        departed_q[partial_tag]      <= 1'b0;
+        flags_done_q[partial_tag]    <= 1'b0;
+        flags_pending_q[partial_tag] <= 1'b0;
       end
 
       if (start_event) begin
         valid_q[start_tag]         <= 1'b1;
-        lock_ok_q[start_tag]       <= 1'b1;
+        lock_ok_q[start_tag]       <= !word_i.mode_unknown;
         complete_q[start_tag]      <= 1'b0;
         loaded_q[start_tag]        <= 1'b0;
         protected_q[start_tag]     <= 1'b0;
@@ -368,10 +437,10 @@ module dsn_sched_period #(
         flags_pending_q[start_tag] <= 1'b0;
       end
 
-      // a flush leaves no block protected
+      // a flush leaves only the frozen blocks protected
       if (word_i.flush) begin
         lock_ok_q   <= '0;
-        protected_q <= '0;
+        protected_q <= protected_q & (frozen_q | freeze_now | depart_now);
       end
     end
   end
@@ -379,6 +448,15 @@ module dsn_sched_period #(
   always_ff @(posedge clk) begin
     if (complete_event && valid_q[complete_tag] && block_q[complete_tag] == complete_block) begin
       complete_cycle_q[complete_tag] <= cycle_q;
+    end
+    if (partial_event) begin
+      block_q[partial_tag]        <= partial_block;
+      staircase_q[partial_tag]    <= 1'b0;
+      chain_q[partial_tag]        <= 1'b0;
+      first_cycle_q[partial_tag]  <= cycle_q;
+      depart_cycle_q[partial_tag] <= cycle_q + cycle_t'(latency_i) - cycle_t'(FLAGS_LEAD);
+      frame_q[partial_tag]        <= frame;
+      sigma_q[partial_tag]        <= start_sigma;
     end
     if (start_event) begin
       block_q[start_tag] <= start_block;
@@ -430,8 +508,16 @@ module dsn_sched_period #(
   assert property (@(posedge clk) disable iff (!rst_n)
       start_event && col_load_i.valid && !col_mapped |-> col_tag == start_tag);
 
+  partial_lock_a :
+  assert property (@(posedge clk) disable iff (!rst_n) partial_event |-> word_i.word_index == '0);
+
   flags_once_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flag_now |-> !flags_done_q[flag_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_now && !orphan_now |-> !flags_done_q[flag_tag]);
+
+  // Overwrites come at block starts, far apart
+  one_orphan_a :
+  assert property (@(posedge clk) disable iff (!rst_n) overwrite |-> !orphan_q || orphan_now);
 
   period_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) period_start_o |=> !period_start_o);

@@ -55,7 +55,7 @@ module dsn_window_memory
   localparam int unsigned HALF_W_BITS = $clog2(HALF_W);
 
   typedef struct packed {
-    logic                     spare;
+    logic                     mode_unknown;
     fec_mode_e                mode;
     logic                     mf_locked;
     logic [FRAME_INDEX_W-1:0] frame_index;
@@ -141,12 +141,13 @@ module dsn_window_memory
   logic                arrive_wait;
 
   always_comb begin
-    arrive_meta             = '0;
-    arrive_meta.mode        = word_i.mode;
-    arrive_meta.mf_locked   = word_i.mf_locked;
-    arrive_meta.frame_index = word_i.frame_index;
-    arrive_meta.word_index  = word_i.word_index;
-    arrive_meta.arrival     = now;
+    arrive_meta              = '0;
+    arrive_meta.mode         = word_i.mode;
+    arrive_meta.mode_unknown = word_i.mode_unknown;
+    arrive_meta.mf_locked    = word_i.mf_locked;
+    arrive_meta.frame_index  = word_i.frame_index;
+    arrive_meta.word_index   = word_i.word_index;
+    arrive_meta.arrival      = now;
   end
 
   assign buffer_write = buffer_valid && !(depart && depart_at.bank == buffer_at.bank);
@@ -341,7 +342,7 @@ module dsn_window_memory
   logic               out_valid;
   logic               out_early;
   logic  [WORD_W-1:0] out_data;
-  // The spare bit and the arrival time stop at the read stage
+  // The arrival time stops at the read stage
   // verilator lint_off UNUSEDSIGNAL
   meta_t              out_meta;
   // verilator lint_on UNUSEDSIGNAL
@@ -365,14 +366,15 @@ module dsn_window_memory
   end
 
   always_comb begin
-    dep_o             = '0;
-    dep_o.valid       = out_valid;
-    dep_o.data        = out_data;
-    dep_o.word_index  = out_meta.word_index;
-    dep_o.frame_index = out_meta.frame_index;
-    dep_o.mf_locked   = out_meta.mf_locked;
-    dep_o.mode        = out_meta.mode;
-    dep_o.early       = out_early;
+    dep_o              = '0;
+    dep_o.valid        = out_valid;
+    dep_o.data         = out_data;
+    dep_o.word_index   = out_meta.word_index;
+    dep_o.frame_index  = out_meta.frame_index;
+    dep_o.mf_locked    = out_meta.mf_locked;
+    dep_o.mode         = out_meta.mode;
+    dep_o.mode_unknown = out_meta.mode_unknown;
+    dep_o.early        = out_early;
   end
 
   // Flip counts, paid out at most 63 a cycle so that no flip is lost in the narrow field
