@@ -101,7 +101,8 @@ leave with those flags.
 Two cases need care after a flush. When the lock comes back in the middle of
 a block, that block's start word arrived out of lock and made no record. The
 first word in lock then makes a record for the block it lies in (the first
-word of frame *f* is in block *f* div 2), which is never whole. Without it no
+word of frame *f* > 0 is in block *f* div 2, and frame 0 holds only overhead
+ahead of its start word), which is never whole. Without it no
 flags would be sent for the block, and the deframer would use the flags it
 still holds for an older block with the same 3-bit tag. The second case is the
 syndrome store. A new block normally reuses the slot that a column load has
