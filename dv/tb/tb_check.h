@@ -3,8 +3,10 @@
 
 #include <cstdarg>
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <string>
 #include <unordered_map>
 #include <unordered_set>
@@ -28,10 +30,14 @@ class Result {
   bool check(bool condition, const char* format, ...) __attribute__((format(printf, 3, 4)));
   int failures() const { return failures_; }
   const std::string& test() const { return test_; }
+  // Text of every failure, also those past the report limit
+  const std::vector<std::string>& messages() const { return messages_; }
 
  private:
+  void record(const char* format, va_list args);
   std::string test_;
   int failures_ = 0;
+  std::vector<std::string> messages_;
 };
 
 // Thrown by the watchdog and by fatal harness errors
@@ -217,7 +223,9 @@ class LinePath {
 // Receive client words against the receive model, in order, all fields
 class RxScoreboard {
  public:
-  explicit RxScoreboard(Result& result) : result_(result) {}
+  // TB_RX_DUMP names a file that gets every compared word (triage)
+  explicit RxScoreboard(Result& result);
+  ~RxScoreboard();
   void expect(const ClientOut& out);
   void seen(const ClientOut& out);
   void compare();
@@ -231,6 +239,10 @@ class RxScoreboard {
   uint64_t flagged(int bit) const { return flagged_[bit]; }
   uint64_t frames() const { return frames_; }
   size_t backlog() const { return expected_.size() + seen_.size(); }
+  // Mismatches that differ in tuser alone, by expected and seen value
+  const std::map<std::pair<int, int>, uint64_t>& user_only() const { return user_only_; }
+  // Where an expected word came from, for mismatch reports
+  std::function<std::string(const ClientOut&)> describe;
 
  private:
   Result& result_;
@@ -241,6 +253,9 @@ class RxScoreboard {
   uint64_t flagged_[4] = {0, 0, 0, 0};
   uint64_t frames_ = 0;
   int reports_ = 0;
+  std::map<std::pair<int, int>, uint64_t> user_only_;
+  uint64_t unreported_ = 0;
+  FILE* dump_ = nullptr;
 };
 
 // Independent latency rule and post-FEC payload errors of receive client words
