@@ -64,6 +64,18 @@ module dsn_sc_decode_core #(
   logic       [  SLOTS-1:0]                slot_busy;
   logic                                    queues_empty;
 
+  // Rows land in the store one cycle after they arrive, so the scheduler learns of a complete
+  // block one cycle later too
+  blk_event_t                              complete_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_q <= '0;
+    end else begin
+      complete_q <= complete_i;
+    end
+  end
+
   dsn_syndrome_store #(
       .CFG(CFG),
       .NEAR_DEPTH(NEAR_DEPTH),
@@ -74,6 +86,7 @@ module dsn_sc_decode_core #(
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode_i(test_mode_i),
       .row_syn_i(row_syn_i),
       .tag_slot_i(tag_slot),
       .tag_mapped_i(tag_mapped),
@@ -116,7 +129,7 @@ module dsn_sc_decode_core #(
       .clk(clk),
       .rst_n(rst_n),
       .word_i(word_i),
-      .complete_i(complete_i),
+      .complete_i(complete_q),
       .col_load_i(col_load_i),
       .latency_i(latency_i),
       .passes_i(passes_i),

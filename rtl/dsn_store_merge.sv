@@ -1,40 +1,38 @@
 // XOR-merges same-cycle updates of one lane that hit the same entry
 module dsn_store_merge #(
+    parameter int unsigned PORTS = dsn_sched_pkg::UPD_PORTS,
     parameter type upd_t = dsn_sched_pkg::store_upd_t
 ) (
-    input  upd_t [dsn_sched_pkg::UPD_PORTS-1:0] upd_i,
-    output upd_t [dsn_sched_pkg::UPD_PORTS-1:0] upd_o
+    input  upd_t [PORTS-1:0] upd_i,
+    output upd_t [PORTS-1:0] upd_o
 );
-
-  import dsn_sched_pkg::*;
-
-  localparam int unsigned PORTS = UPD_PORTS;
 
   // Later ports fold into the first port with the same target
   logic [PORTS-1:0][PORTS-1:0] same;
+  logic [PORTS-1:0][PORTS-1:0] first;
   logic [PORTS-1:0]            folded;
 
   always_comb begin
     same   = '0;
+    first  = '0;
     folded = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       for (int unsigned earlier = 0; earlier < port; earlier++) begin
         same[port][earlier] = upd_i[port].valid && upd_i[earlier].valid
             && upd_i[port].slot == upd_i[earlier].slot && upd_i[port].entry == upd_i[earlier].entry;
+        first[port][earlier] = same[port][earlier] && !folded[port];
+        folded[port] = folded[port] || same[port][earlier];
       end
-      folded[port] = |same[port];
     end
   end
 
+  // First match only, so a value is never added twice
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
       upd_o[port] = upd_i[port];
       upd_o[port].valid = upd_i[port].valid && !folded[port];
       for (int unsigned later = port + 1; later < PORTS; later++) begin
-        // first match only, so a value is never added twice
-        if (same[later][port] && !(|(same[later] & ((PORTS'(32'd1) << port) - PORTS'(32'd1))))) begin
-          upd_o[port].value = upd_o[port].value ^ upd_i[later].value;
-        end
+        if (first[later][port]) upd_o[port].value = upd_o[port].value ^ upd_i[later].value;
       end
     end
   end

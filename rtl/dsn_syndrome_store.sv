@@ -1,8 +1,8 @@
 // Syndrome store of the staircase window: the 32-bit state of every component of five sets.
 // Sets sit in slots given out by the scheduler, and a component lives in lane c mod 16, entry
-// c div 16. Arrival row states and column loads are written directly, crossing updates pass
-// through two lane queues (one into the arriving set, one for the others) that drain one
-// entry a cycle, and own clears of accepted decodes go straight in.
+// c div 16. Arrival row states land one cycle after they come in, column loads are written
+// directly, crossing updates pass through two lane queues (one into the arriving set, one for
+// the others) that drain one entry a cycle, and own clears of accepted decodes go straight in.
 module dsn_syndrome_store #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned NEAR_DEPTH = 16,
@@ -13,6 +13,7 @@ module dsn_syndrome_store #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode_i,
     // arrival
     input row_syn_t [dsn_fec_pkg::ARRIVAL_ROWS-1:0] row_syn_i,
     input dsn_sched_pkg::slot_t [dsn_sched_pkg::TAGS-1:0] tag_slot_i,
@@ -48,30 +49,66 @@ module dsn_syndrome_store #(
 
   localparam int unsigned NEAR_LEVEL_W = $clog2(NEAR_DEPTH + 1);
   localparam int unsigned ARRIVING_LEVEL_W = $clog2(ARRIVING_DEPTH + 1);
+  localparam int unsigned READY_MARGIN = 2;
 
-  // Arrival rows to lanes. A parity word holds 16 consecutive slots, so a lane sees at most
-  // two rows in a cycle, one from each block at a block boundary. Rows of a block whose start
-  // the scheduler never saw (after a reset, or at lock in mid-block) have no slot and are
-  // dropped, because that block is never protected.
+  // Arrival rows. They are mapped to their slots on the way in and land one cycle later, and
+  // the decode core delays the block completion for the scheduler to match. Rows of a
+  // block whose start the scheduler never saw (after a reset, or at lock in mid-block) have no
+  // slot and are dropped, because that block is never protected.
+  typedef struct packed {
+    slot_t                  slot;
+    logic                   odd;
+    logic [BLOCK_ROW_W-1:0] row;
+    logic [STATE_W-1:0]     state;
+  } row_t;
+
+  logic [ARRIVAL_ROWS-1:0] row_valid_q;
+  row_t [ARRIVAL_ROWS-1:0] row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
+        row_valid_q[index] <= row_syn_i[index].valid && tag_mapped_i[row_syn_i[index].block];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
+      if (row_syn_i[index].valid) begin
+        row_q[index].slot  <= tag_slot_i[row_syn_i[index].block];
+        row_q[index].odd   <= row_syn_i[index].block[0];
+        row_q[index].row   <= row_syn_i[index].row;
+        row_q[index].state <= row_syn_i[index].state;
+      end
+    end
+  end
+
+  // Rows to lanes. A parity word holds 16 consecutive slots, so a lane sees at most one row of
+  // each block in a cycle, and two only at a block boundary. Port p of a lane takes the row of
+  // the block whose tag has parity p. A slot clear in the landing cycle removes the row, as it
+  // would have had the row landed on arrival.
   upd_t [LANES-1:0][1:0] row_upd;
 
   always_comb begin
     row_upd = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
-        if (row_syn_i[index].valid && row_syn_i[index].row[LANE_W-1:0] == LANE_W'(lane)
-            && tag_mapped_i[row_syn_i[index].block]) begin
-          if (!row_upd[lane][0].valid) begin
-            row_upd[lane][0].valid = 1'b1;
-            row_upd[lane][0].slot  = tag_slot_i[row_syn_i[index].block];
-            row_upd[lane][0].entry = row_syn_i[index].row[BLOCK_ROW_W-1:LANE_W];
-            row_upd[lane][0].value = row_syn_i[index].state;
-          end else if (!row_upd[lane][1].valid) begin
-            row_upd[lane][1].valid = 1'b1;
-            row_upd[lane][1].slot  = tag_slot_i[row_syn_i[index].block];
-            row_upd[lane][1].entry = row_syn_i[index].row[BLOCK_ROW_W-1:LANE_W];
-            row_upd[lane][1].value = row_syn_i[index].state;
+        for (int unsigned port = 0; port < 2; port++) begin
+          if (row_valid_q[index] && row_q[index].row[LANE_W-1:0] == LANE_W'(lane)
+              && row_q[index].odd == 1'(port)) begin
+            row_upd[lane][port].valid |= 1'b1;
+            row_upd[lane][port].slot |= row_q[index].slot;
+            row_upd[lane][port].entry |= row_q[index].row[BLOCK_ROW_W-1:LANE_W];
+            row_upd[lane][port].value |= row_q[index].state;
           end
+        end
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (clear_valid_i && clear_slot_i == row_upd[lane][port].slot) begin
+          row_upd[lane][port].valid = 1'b0;
         end
       end
     end
@@ -89,10 +126,12 @@ module dsn_syndrome_store #(
     upd_t [UPD_PORTS-1:0]              merged;
     upd_t [UPD_PORTS-1:0]              near_push;
     upd_t [UPD_PORTS-1:0]              arriving_push;
+    logic [UPD_PORTS-1:0]              near_offer;
+    logic [UPD_PORTS-1:0]              arriving_offer;
     upd_t                              near_pop;
     upd_t                              arriving_pop;
-    logic                              near_ready;
-    logic                              arriving_ready;
+    logic                              near_room;
+    logic                              arriving_room;
     logic [   GROUPS-1:0][STATE_W-1:0] col_state;
 
     dsn_store_merge #(
@@ -109,38 +148,54 @@ module dsn_syndrome_store #(
         arriving_push[port] = merged[port];
         near_push[port].valid = merged[port].valid && merged[port].slot != arriving_slot_i;
         arriving_push[port].valid = merged[port].valid && merged[port].slot == arriving_slot_i;
+        near_offer[port] = upd_i[lane][port].valid && upd_i[lane][port].slot != arriving_slot_i;
+        arriving_offer[port] = upd_i[lane][port].valid && upd_i[lane][port].slot == arriving_slot_i;
       end
     end
 
     dsn_store_queue #(
-        .CFG  (CFG),
+        .CFG(CFG),
         .DEPTH(NEAR_DEPTH),
+        .MARGIN(READY_MARGIN),
         .upd_t(upd_t)
     ) u_near_queue (
         .clk(clk),
         .rst_n(rst_n),
+        .test_mode_i(test_mode_i),
         .push_i(near_push),
-        .ready_o(near_ready),
+        .offer_i(near_offer),
+        .room_o(near_room),
         .pop_o(near_pop),
         .slot_busy_o(near_busy[lane]),
         .level_o(near_level[lane])
     );
 
     dsn_store_queue #(
-        .CFG  (CFG),
+        .CFG(CFG),
         .DEPTH(ARRIVING_DEPTH),
+        .MARGIN(READY_MARGIN),
         .upd_t(upd_t)
     ) u_arriving_queue (
         .clk(clk),
         .rst_n(rst_n),
+        .test_mode_i(test_mode_i),
         .push_i(arriving_push),
-        .ready_o(arriving_ready),
+        .offer_i(arriving_offer),
+        .room_o(arriving_room),
         .pop_o(arriving_pop),
         .slot_busy_o(arriving_busy[lane]),
         .level_o(arriving_level[lane])
     );
 
-    assign lane_ready_o[lane] = near_ready && arriving_ready;
+    // Ready comes straight from a register and promises room for full input in its own cycle
+    // and the two after it, so the router may register its pick
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_ready_o[lane] <= 1'b0;
+      end else begin
+        lane_ready_o[lane] <= near_room && arriving_room;
+      end
+    end
 
     always_comb begin
       for (int unsigned entry = 0; entry < GROUPS; entry++) begin
@@ -155,6 +210,7 @@ module dsn_syndrome_store #(
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
+        .test_mode_i(test_mode_i),
         .own_i(own_i[lane]),
         .fail_i(fail_i[lane]),
         .near_i(near_pop),
@@ -222,40 +278,47 @@ module dsn_syndrome_store #(
   end
 
 `ifndef SYNTHESIS
-  function automatic int unsigned rows_in_lane(row_syn_t [ARRIVAL_ROWS-1:0] rows,
-                                               logic [LANE_W-1:0] lane);
-    int unsigned count;
-    count = 0;
-    for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
-      if (rows[index].valid && rows[index].row[LANE_W-1:0] == lane) count++;
-    end
-    return count;
-  endfunction
-
+  // One row per lane and block parity, which the row ports rely on
   logic assert_rows_fit;
   always_comb begin
     assert_rows_fit = 1'b1;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (rows_in_lane(row_syn_i, LANE_W'(lane)) > 2) assert_rows_fit = 1'b0;
+    for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
+      for (int unsigned other = index + 1; other < ARRIVAL_ROWS; other++) begin
+        if (row_syn_i[index].valid && row_syn_i[other].valid
+            && row_syn_i[index].row[LANE_W-1:0] == row_syn_i[other].row[LANE_W-1:0]
+            && row_syn_i[index].block[0] == row_syn_i[other].block[0]) begin
+          assert_rows_fit = 1'b0;
+        end
+      end
     end
   end
 
   rows_fit_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_rows_fit);
 
-  // Updates are offered only where both queues of the lane have room
-  logic assert_upd_ready;
-  always_comb begin
-    assert_upd_ready = 1'b1;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
+  // Updates come only within the ready margin, and no queue ever drops one
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
+    logic offered;
+    always_comb begin
+      offered = 1'b0;
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        if (upd_i[lane][port].valid && !lane_ready_o[lane]) assert_upd_ready = 1'b0;
+        offered |= upd_i[lane][port].valid;
       end
     end
-  end
 
-  upd_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) assert_upd_ready);
+    logic [READY_MARGIN-1:0] ready_history;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_history <= '0;
+      end else begin
+        ready_history <= {ready_history[READY_MARGIN-2:0], lane_ready_o[lane]};
+      end
+    end
+
+    upd_ready_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offered |-> lane_ready_o[lane] || ready_history != '0);
+  end
 
   col_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) col_valid_i |-> col_slot_i < SLOT_W'(SLOTS));
