@@ -86,6 +86,24 @@ row syndromes and column loads, the own delta of a decoded component, and
 crossing updates. Lane queues take up to four updates a cycle and drain one,
 and updates to the same entry are XOR-merged on the way.
 
+Arrival row syndromes are mapped to their slots as they come in and land in
+the store one cycle later. The decode core passes the block completion to
+the scheduler one cycle late as well, so a set is never issued before its
+last row is in. Inside a lane, the updates of one cycle that hit the same
+entry are merged first, so that every entry takes at most one of them and an
+OR replaces the XOR of each source. Each set of a lane has its own clock
+gate, opened only in a cycle that writes the set, and each queue gates the
+clock of its array in cycles without input. The state of a set that takes no
+write therefore holds without clock edges, and the result is the same as
+without the gates.
+
+The router learns of the room in a lane from ``lane_ready_o``, which is
+driven straight from a register. When it is high in cycle t, the lane takes
+four updates in each of the cycles t, t + 1 and t + 2, so the router can
+register its pick and its output. A queue of depth D is ready only up to a
+level of D − 9, because it can grow by at most three entries a cycle (four
+in, one out). Every queue asserts that it never drops an update.
+
 The scheduler walks the passes in the order ``d = 2, 0, 3, 1``. It issues a
 set only when nothing can still be on its way to that set, because decoding
 a set must see every flip of the sets before it in the sequence. Pass
