@@ -97,13 +97,6 @@ clock of its array in cycles without input. The state of a set that takes no
 write therefore holds without clock edges, and the result is the same as
 without the gates.
 
-The router learns of the room in a lane from ``lane_ready_o``, which is
-driven straight from a register. When it is high in cycle t, the lane takes
-four updates in each of the cycles t, t + 1 and t + 2, so the router can
-register its pick and its output. A queue of depth D is ready only up to a
-level of D − 9, because it can grow by at most three entries a cycle (four
-in, one out). Every queue asserts that it never drops an update.
-
 The scheduler walks the passes in the order ``d = 2, 0, 3, 1``. It issues a
 set only when nothing can still be on its way to that set, because decoding
 a set must see every flip of the sets before it in the sequence. Pass
@@ -112,6 +105,35 @@ captured there for the crossing veto. Groups whose 16 states are zero are
 skipped in the issue logic, so a quiet window costs a few cycles a pass.
 Decoders are clocked through ``dsn_clock_gate`` and run only while groups are
 in flight.
+
+Crossing updates go back to the store through a router (``dsn_sched_route``).
+On the way in, every flip of a decoded group gets its target lane and entry
+and its rank among the flips that the decoders offer for the same lane. The
+rank is a popcount of pairwise lane compares, so no count runs through the 48
+flips in order. A flip's wave is its rank divided by four and its port is the
+rank modulo four. Each lane sends its next wave in every cycle in which its
+queue is ready, and the group is done once every lane has sent its last wave,
+so a group with at most four flips in each lane leaves in one cycle. The
+vetoes come late in the cycle and only clear valid bits, so a vetoed flip
+leaves its port empty for one wave.
+
+When the router is idle, an arriving group is picked in the cycle it arrives.
+Otherwise it waits in a buffer of ``OUTSTANDING`` entries and then in a pick
+register, and its crossing deltas are looked up on the way into that
+register. The updates and the done pulse leave from registers. Picking at
+once keeps the drain before a dependent set as short as it was with
+unregistered updates, which the four-pass schedule needs at the operating
+point (the last issue of a busy period comes within a few cycles of
+T_ISSUE).
+
+The router samples each lane's ready a cycle before the pick, so an update
+can reach the store two cycles after the ready it was sent on. The store
+therefore drives ``lane_ready_o`` straight from a register, and when it is
+high in cycle t the lane takes four updates in each of the cycles t, t + 1
+and t + 2. A queue of depth D is ready only up to a level of D − 9, because
+it grows by at most three entries a cycle (four in, one out). Every queue
+asserts that it never drops an update, and no combinational path runs from
+the store through the router and back.
 
 The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots
