@@ -100,6 +100,62 @@ request a cycle. It solves the error locator in closed form and finds roots
 from constant tables after moving the polynomial to a normal form, so there
 is no Chien sweep.
 
+Pass order
+----------
+
+The staircase literature decodes the window from the newest block to the
+oldest. We keep ``d = 2, 0, 3, 1`` because it never decodes neighbouring
+sets back to back and, in a block's last period, runs its row set after its
+column set. We compared it with ``d = 0, 2, 1, 3``, which starts with the
+newest set and also ends with the row set, on the model at the register
+defaults (P = 4, ``VETO_PASSES`` = 2). The figures are post-FEC payload bit
+errors per seed (``ber-a``, ``ber-b``, ``ber-c``) after the first 40
+delivered frames, from ``make model-ber`` with ``MODEL_BER_ARGS`` set to the
+BER, the bit count and ``--order``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pre-FEC BER
+     - Payload bits a seed
+     - ``d = 2, 0, 3, 1``
+     - ``d = 0, 2, 1, 3``
+   * - 4.5e-3, P = 3
+     - 1.0e8
+     - 0, 5, 0
+     - 0, 5, 0
+   * - 4.5e-3, P = 4
+     - 1.0e8
+     - 0, 0, 0
+     - 0, 0, 0
+   * - 4.55e-3
+     - 5.1e7
+     - 0, 1, 7
+     - 0, 1, 7
+   * - 4.6e-3
+     - 5.1e7
+     - 0, 41, 0
+     - 4, 119, 0
+   * - 4.65e-3
+     - 5.1e7
+     - 22,389, 41,046, 190
+     - 31,200, 42,447, 334
+   * - 4.7e-3 (two seeds)
+     - 2.1e7
+     - 40,062, 35,932
+     - 40,060, 35,941
+   * - 5e-3, 5.5e-3 and 6e-3 (two seeds)
+     - 2.1e7
+     - 64,701, 63,766 / 91,710, 91,729 / 110,562, 111,349
+     - the same figures
+
+The two orders agree at the operating point and far above it, where the
+G_MAX budget runs out in most periods and decides the result. Between 4.6e-3
+and 4.65e-3, where the decoder starts to fail, ``d = 2, 0, 3, 1`` leaves
+fewer errors on every seed that has any, so it stays. For reference, the
+older order ``d = 1, 3, 0, 2`` left 11 errors on ``ber-b`` at 4.5e-3 and
+P = 4.
+
 Budgets
 -------
 
