@@ -442,6 +442,20 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   loop_start(b, 4.5e-3);
   QueueProbe probe(b.top());
   b.each_cycle = [&probe] { probe.sample(); };
+
+  // The first payload errors after the warm-up, for the report
+  uint64_t frame_starts = 0;
+  std::vector<std::string> wrong_words;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    frame_starts += (out.user & dsn::kUserFrameStart) != 0;
+    const int errors = bit_errors(out.data, b.history.word(place.sequence));
+    if (!errors || frame_starts <= warmup_for(4.5e-3) || wrong_words.size() >= 8) return;
+    char text[160];
+    std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, tuser 0x%x, %d bits",
+                  static_cast<unsigned long long>(out.cycle), static_cast<unsigned long long>(place.frame_word / kFrame),
+                  place.index, out.user, errors);
+    wrong_words.emplace_back(text);
+  };
   run_frames(b, frames);
   const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
   const uint32_t early = b.read(DSN_REG_EARLY_DEP);
@@ -454,6 +468,7 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
          payload_bits, static_cast<unsigned long long>(warmup_for(4.5e-3)),
          static_cast<unsigned long long>(b.rule.steady_bit_errors()),
          static_cast<unsigned long long>(b.rule.flagged_words()), overruns, early);
+  for (const std::string& text : wrong_words) r.note("payload error after the warm-up: %s", text.c_str());
   for (const QueueLevel& level : probe.peaks()) {
     r.note("queue %s: peak %u of %u", level.name.c_str(), level.peak, level.depth);
     r.check(level.peak <= level.depth, "queue %s above its depth", level.name.c_str());
