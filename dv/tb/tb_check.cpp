@@ -536,7 +536,10 @@ void ClientRule::seen(const ClientOut& out) {
       const int errors = bit_errors(out.data, history_.word(previous_sequence_));
       payload_bit_errors_ += errors;
       if (is_protected) protected_bit_errors_ += errors;
-      if (guess && in_tail(*guess)) {
+      // A word with no place belongs to the transmit frame that the stopped line cut
+      // short, since the checker places words when their frame is complete
+      const bool tail = guess ? in_tail(*guess) : tail_from_ != UINT64_MAX;
+      if (tail) {
         tail_bit_errors_ += errors;
       } else if (!steady) {
         warmup_bit_errors_ += errors;

@@ -449,11 +449,17 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
     frame_starts += (out.user & dsn::kUserFrameStart) != 0;
     const int errors = bit_errors(out.data, b.history.word(place.sequence));
-    if (!errors || frame_starts <= warmup_for(4.5e-3) || wrong_words.size() >= 8) return;
-    char text[160];
-    std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, tuser 0x%x, %d bits",
-                  static_cast<unsigned long long>(out.cycle), static_cast<unsigned long long>(place.frame_word / kFrame),
-                  place.index, out.user, errors);
+    if (!errors || frame_starts + 2 <= warmup_for(4.5e-3) || wrong_words.size() >= 8) return;
+    char text[200];
+    const uint64_t line_word = b.line.stream_bit_of_tx_word(place.frame_word) / dsn::kWordBits +
+                               payload_last_frame_byte(place.index) / dsn::kWordBytes;
+    std::snprintf(text, sizeof text,
+                  "delivered frame %llu, cycle %llu, transmit frame %llu payload word %d, line word %llu of %llu, "
+                  "tuser 0x%x, %d bits",
+                  static_cast<unsigned long long>(frame_starts), static_cast<unsigned long long>(out.cycle),
+                  static_cast<unsigned long long>(place.frame_word / kFrame), place.index,
+                  static_cast<unsigned long long>(line_word), static_cast<unsigned long long>(b.line.words_out()),
+                  out.user, errors);
     wrong_words.emplace_back(text);
   };
   run_frames(b, frames);
