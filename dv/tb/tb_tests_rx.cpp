@@ -87,14 +87,31 @@ void run_to_mfas(Bench& b, int mfas) {
 // Lock from cold
 
 // The receive mode is unknown until the first multiframe boundary after the lock,
-// so the rest of multiframe 0 is delivered undecoded and flagged
+// so the rest of multiframe 0 is delivered undecoded and flagged. Words are told
+// apart by the transmit frame they came from, which counts from MFAS 0.
 void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   Bench b(r, o, 3 * kMultiframe);
   cold_start(b, mode, kForceVote, ber);
   b.rule.set_warmup_frames(dsn::kMfFrames + 8);
+  const bool rs = mode == Mode::kRs;
+  // In staircase mode the first block of multiframe 1 is not protected either
+  const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 3);
   WordTally before;
   WordTally after;
-  tally_words(b, before);
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    const uint64_t frame = place.frame_word / kFrame;
+    if (frame >= dsn::kMfFrames && frame < first_protected) return;
+    WordTally& tally = frame < dsn::kMfFrames ? before : after;
+    const int errors = bit_errors(out.data, b.history.word(place.sequence));
+    ++tally.words;
+    tally.wrong += errors != 0;
+    tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
+    tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
+    if (errors && !(out.user & kFlags)) {
+      ++tally.unflagged_wrong;
+      tally.unflagged_bits += errors;
+    }
+  };
 
   // Before the boundary: unknown mode, nothing decoded
   run_to_mfas(b, 200);
@@ -102,38 +119,36 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   r.check((status & kLocked) == kLocked, "not locked in multiframe 0: STATUS 0x%02x", status);
   r.check(!(status & DSN_STATUS_RX_RS_MASK) && !(b.read(DSN_REG_RX_MODE) & 0x100),
           "receive mode reads RS before the first vote: STATUS 0x%02x", status);
-  const dsn::RxStatus early = b.model->status();
-  r.check(!early.mode_known, "model knows the mode before the first vote");
+  r.check(!b.model->status().mode_known, "model knows the mode before the first vote");
 
-  // Words that leave from here on are counted apart
   run_to_mfas(b, 20);
-  tally_words(b, after);
-  run_frames(b, 24);
+  run_frames(b, 8);
   status = b.read(DSN_REG_STATUS);
-  const bool rs = mode == Mode::kRs;
   r.check(((status & DSN_STATUS_RX_RS_MASK) != 0) == rs, "receive mode after the vote: STATUS 0x%02x", status);
   r.check(((b.read(DSN_REG_RX_MODE) >> 8) & 1) == static_cast<uint32_t>(rs), "RX_MODE bit 8 after the vote");
   r.check(b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_RX_MODE_MASK || !rs, "IRQ_STATUS bit 8 not set by the change to RS");
   finish_loop(r, b, false);
 
-  r.note("before the first vote:");
+  r.note("multiframe 0, before the first vote:");
   note_tally(r, before);
-  r.note("from frame 20 of multiframe 1:");
+  r.note("multiframe 1 from transmit frame %llu:", static_cast<unsigned long long>(first_protected));
   note_tally(r, after);
   r.check(before.words > 150 * dsn::kPayloadWords, "only %llu words before the vote",
           static_cast<unsigned long long>(before.words));
-  r.check(before.unflagged_wrong == 0, "%llu unflagged wrong words before the vote",
-          static_cast<unsigned long long>(before.unflagged_wrong));
-  r.check(before.rs_words == 0, "%llu words in RS mode before the vote", static_cast<unsigned long long>(before.rs_words));
+  r.check(before.unprotected == before.words && before.rs_words == 0,
+          "before the vote %llu of %llu words flagged unprotected and %llu in RS mode",
+          static_cast<unsigned long long>(before.unprotected), static_cast<unsigned long long>(before.words),
+          static_cast<unsigned long long>(before.rs_words));
+  r.check(before.wrong > 0, "no payload error before the vote, so the flags were not tested");
   r.check(after.words > 20 * dsn::kPayloadWords, "only %llu words after the vote",
           static_cast<unsigned long long>(after.words));
-  r.check(after.unflagged_wrong == 0, "%llu unflagged wrong words after the vote",
+  r.check(after.unflagged_wrong == 0 && before.unflagged_wrong == 0, "%llu and %llu unflagged wrong words before "
+          "and after the vote", static_cast<unsigned long long>(before.unflagged_wrong),
           static_cast<unsigned long long>(after.unflagged_wrong));
   r.check(after.unprotected == 0, "%llu words flagged unprotected after the vote",
           static_cast<unsigned long long>(after.unprotected));
   r.check(!rs || after.rs_words == after.words, "%llu of %llu words in RS mode after the vote",
           static_cast<unsigned long long>(after.rs_words), static_cast<unsigned long long>(after.words));
-  r.check(before.wrong > 0, "no payload error before the vote, so the flags were not tested");
 }
 
 void test_lock_cold_staircase(Result& r, const RunOptions& o) { lock_cold(r, o, Mode::kStaircase, 1e-3); }
