@@ -98,9 +98,12 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 3);
   WordTally before;
   WordTally after;
+  // The drain stops the line, and the block in mid-arrival then leaves unprotected
+  uint64_t tail_frame = UINT64_MAX;
   b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
     const uint64_t frame = place.frame_word / kFrame;
     if (frame >= dsn::kMfFrames && frame < first_protected) return;
+    if (frame >= tail_frame) return;
     WordTally& tally = frame < dsn::kMfFrames ? before : after;
     const int errors = bit_errors(out.data, b.history.word(place.sequence));
     ++tally.words;
@@ -127,6 +130,7 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   r.check(((status & DSN_STATUS_RX_RS_MASK) != 0) == rs, "receive mode after the vote: STATUS 0x%02x", status);
   r.check(((b.read(DSN_REG_RX_MODE) >> 8) & 1) == static_cast<uint32_t>(rs), "RX_MODE bit 8 after the vote");
   r.check(b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_RX_MODE_MASK || !rs, "IRQ_STATUS bit 8 not set by the change to RS");
+  tail_frame = b.tx.line_words() / kFrame - 4;
   finish_loop(r, b, false);
 
   r.note("multiframe 0, before the first vote:");
