@@ -42,11 +42,16 @@ module dsn_sched_flags #(
     end
   end
 
+  logic [BLOCK_SIZE-1:0] slot_rows;
+
+  // Slot numbers past the last slot never occur and read as zero flags
+  assign slot_rows = (slot_i < slot_t'(SLOTS)) ? comp_nonzero_i[slot_i][BLOCK_SIZE-1:0] : '0;
+
   always_ff @(posedge clk) begin
     if (request_i) begin
       tag_q       <= tag_i;
       protected_q <= protected_i && mapped_i;
-      rows_q      <= (protected_i && mapped_i) ? comp_nonzero_i[slot_i][BLOCK_SIZE-1:0] : '0;
+      rows_q      <= (protected_i && mapped_i) ? slot_rows : '0;
     end
   end
 

@@ -244,8 +244,10 @@ module dsn_sched_period #(
       alloc_tag   = col_tag;
       alloc_block = col_block;
     end
-    evict     = alloc && slot_used_q[alloc_slot_q];
-    evict_tag = slot_tag_q[alloc_slot_q];
+    // Slot numbers past the last slot never occur. They read as free, so that
+    // simulation and netlist agree.
+    evict     = alloc && ((alloc_slot_q < slot_t'(SLOTS)) ? slot_used_q[alloc_slot_q] : 1'b0);
+    evict_tag = (alloc_slot_q < slot_t'(SLOTS)) ? slot_tag_q[alloc_slot_q] : '0;
   end
 
   assign clear_valid_o = alloc;

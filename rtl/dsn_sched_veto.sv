@@ -56,8 +56,9 @@ module dsn_sched_veto #(
   logic [LANES-1:0] accepted;
   logic [LANES-1:0][FLIPS-1:0] flip_valid;
 
-  assign captured_prev = captured_q[ctx_q.prev_slot];
-  assign captured_next = captured_q[ctx_q.next_slot];
+  // Slot numbers past the last slot never occur and read as zero flags
+  assign captured_prev = (ctx_q.prev_slot < slot_t'(SLOTS)) ? captured_q[ctx_q.prev_slot] : '0;
+  assign captured_next = (ctx_q.next_slot < slot_t'(SLOTS)) ? captured_q[ctx_q.next_slot] : '0;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
