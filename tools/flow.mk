@@ -11,14 +11,29 @@ ELAB_OPTIONS    := --rules chip --no-latches --ours $(ELAB_BLACKBOXES) --empty-b
 
 elab: elab-full elab-lite
 
+# A read past the end of an array (SV-276) is x in simulation and any value in the
+# netlist, so it fails the check like a latch does
+ELAB_PAST_END := SV-276
+
+elab_checks = test -f $(BUILD)/elab/$(1)_latch.txt || { echo "elab: no latch list"; exit 1; }; \
+	! grep -q . $(BUILD)/elab/$(1)_latch.txt || { echo "elab: latches found"; \
+	  cat $(BUILD)/elab/$(1)_latch.txt; exit 1; }; \
+	! grep -q '$(ELAB_PAST_END)' $(BUILD)/elab/$(1).log || { echo "elab: reads past the end of an array"; \
+	  grep '$(ELAB_PAST_END)' $(BUILD)/elab/$(1).log; exit 1; }
+
 elab-full:
 	mkdir -p $(BUILD)/elab
-	$(GATESYN) lint --top $(TOP) $(ELAB_OPTIONS) --lists $(BUILD)/elab/full_ -f rtl/dsn_fec_syn.f
-	@! grep -q . $(BUILD)/elab/full_latch.txt || { echo "elab: latches found"; cat $(BUILD)/elab/full_latch.txt; exit 1; }
+	rm -f $(BUILD)/elab/full_latch.txt
+	$(GATESYN) lint --top $(TOP) $(ELAB_OPTIONS) --lists $(BUILD)/elab/full_ -f rtl/dsn_fec_syn.f \
+	  > $(BUILD)/elab/full.log 2>&1; status=$$?; cat $(BUILD)/elab/full.log; exit $$status
+	@$(call elab_checks,full)
 
 elab-lite:
 	mkdir -p $(BUILD)/elab
-	$(GATESYN) lint --top $(TOP) $(ELAB_OPTIONS) --lists $(BUILD)/elab/lite_ -D DSN_LITE -f rtl/dsn_fec_lite_syn.f
+	rm -f $(BUILD)/elab/lite_latch.txt
+	$(GATESYN) lint --top $(TOP) $(ELAB_OPTIONS) --lists $(BUILD)/elab/lite_ -D DSN_LITE -f rtl/dsn_fec_lite_syn.f \
+	  > $(BUILD)/elab/lite.log 2>&1; status=$$?; cat $(BUILD)/elab/lite.log; exit $$status
+	@$(call elab_checks,lite)
 
 # Synthesis at the slow corner
 
