@@ -28,16 +28,19 @@ module dsn_sc_encoder
   localparam int unsigned CLOSES = 2;
   localparam int unsigned INFO_COLUMNS = SLOT_INFO_BITS;
   localparam int unsigned CHECK_COLUMN = SC_SYN_W;
+  localparam int unsigned GROUP_COLUMNS_W = 5;
+  localparam int unsigned COLUMN_GROUP_W = SC_ROW_W - GROUP_COLUMNS_W;
+  localparam int unsigned COLUMN_GROUPS = 2 ** COLUMN_GROUP_W;
 
   typedef struct packed {
-    logic                 valid;
-    logic [SC_SLOT_W-1:0] slot;
-    logic                 buffer;
-    syn_t                 weight;
-    syn_t                 syn;
-    syn_t                 column_syn;
-    logic                 column_parity;
-    logic                 info_parity;
+    logic                      valid;
+    logic [SC_SLOT_W-1:0]      slot;
+    logic                      buffer;
+    syn_t                      weight;
+    syn_t                      syn;
+    logic                      info_parity;
+    logic                      column_zero;
+    logic [COLUMN_GROUP_W-1:0] column_group;
   } target_t;
 
   typedef struct packed {
@@ -147,25 +150,26 @@ module dsn_sc_encoder
     end
   end
 
-  // Target syndromes of the rows that close in this word
-  target_t [CLOSES-1:0] target;
-  target_t [CLOSES-1:0] target_q;
+  // Target syndromes of the rows that close in this word. The column entry is read in
+  // two steps: one entry of every group of 32 columns before the register and the group
+  // after it, because a single 510-way read left almost no margin in the layout
+  // estimate. The first step must stay in this cycle, since a block start clears the
+  // column state in the next.
+  target_t [CLOSES-1:0]                    target;
+  target_t [CLOSES-1:0]                    target_q;
+  column_t [CLOSES-1:0][COLUMN_GROUPS-1:0] entry;
+  column_t [CLOSES-1:0][COLUMN_GROUPS-1:0] entry_q;
 
   always_comb begin
     for (int unsigned k = 0; k < CLOSES; k++) begin
-      logic    previous;
-      column_t column;
-      syn_t    info_syn;
-      logic    info_parity;
+      logic previous;
+      syn_t info_syn;
+      logic info_parity;
       previous = ~segment[k].block[0];
-      column   = '0;
-      for (int unsigned c = 0; c < BLOCK_SIZE; c++) begin
-        if (segment[k].row == SC_ROW_W'(c)) begin
-          column = column_q[previous][c];
-        end
-      end
-      if (column_zero[previous]) begin
-        column = '0;
+      for (int unsigned g = 0; g < COLUMN_GROUPS; g++) begin
+        logic [SC_ROW_W-1:0] column_index;
+        column_index = {COLUMN_GROUP_W'(g), segment[k].row[GROUP_COLUMNS_W-1:0]};
+        entry[k][g]  = (32'(column_index) < BLOCK_SIZE) ? column_q[previous][column_index] : '0;
       end
       info_syn    = segment[k].syn;
       info_parity = segment[k].parity;
@@ -173,14 +177,14 @@ module dsn_sc_encoder
         info_syn    = info_syn ^ carry_q.syn;
         info_parity = info_parity ^ carry_q.parity;
       end
-      target[k].valid         = seg_valid && segment[k].valid && segment[k].last;
-      target[k].slot          = segment[k].slot;
-      target[k].buffer        = segment[k].block[0];
-      target[k].weight        = segment[k].weight;
-      target[k].syn           = info_syn;
-      target[k].column_syn    = column[SC_SYN_W-1:0];
-      target[k].column_parity = column[CHECK_COLUMN];
-      target[k].info_parity   = info_parity;
+      target[k].valid        = seg_valid && segment[k].valid && segment[k].last;
+      target[k].slot         = segment[k].slot;
+      target[k].buffer       = segment[k].block[0];
+      target[k].weight       = segment[k].weight;
+      target[k].syn          = info_syn;
+      target[k].info_parity  = info_parity;
+      target[k].column_zero  = column_zero[previous];
+      target[k].column_group = segment[k].row[SC_ROW_W-1-:COLUMN_GROUP_W];
     end
   end
 
@@ -192,16 +196,22 @@ module dsn_sc_encoder
     end
   end
 
+  always_ff @(posedge clk) begin
+    entry_q <= entry;
+  end
+
   // Parity bits from the target syndromes
   row_parity_t [CLOSES-1:0] row_parity;
   row_parity_t [CLOSES-1:0] row_parity_q;
 
   always_comb begin
     for (int unsigned k = 0; k < CLOSES; k++) begin
-      syn_t syn;
-      syn_t bch;
-      syn = target_q[k].syn ^ target_q[k].column_syn;
-      bch = '0;
+      column_t column;
+      syn_t    syn;
+      syn_t    bch;
+      column = target_q[k].column_zero ? '0 : entry_q[k][target_q[k].column_group];
+      syn    = target_q[k].syn ^ column[SC_SYN_W-1:0];
+      bch    = '0;
       for (int unsigned b = 0; b < SC_SYN_W; b++) begin
         if (syn[b]) begin
           bch = bch ^ SC_PARITY_MAP[b];
@@ -210,7 +220,7 @@ module dsn_sc_encoder
       row_parity[k].valid  = target_q[k].valid;
       row_parity[k].buffer = target_q[k].buffer;
       row_parity[k].weight = target_q[k].weight;
-      row_parity[k].bits   = {target_q[k].info_parity ^ (^bch), target_q[k].column_parity, bch};
+      row_parity[k].bits   = {target_q[k].info_parity ^ (^bch), column[CHECK_COLUMN], bch};
     end
   end
 
