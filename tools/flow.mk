@@ -59,28 +59,85 @@ SYN_UNITS := dsn_bch_decoder dsn_syndrome_store dsn_window_scheduler dsn_window_
              dsn_rx_aligner dsn_rx_deframer dsn_tx_framer dsn_sc_encoder dsn_sc_arrival \
              dsn_rs_decoder dsn_rs_encoder
 
+# Parameters that the top gives a unit where they differ from the unit's defaults, so that
+# a unit alone is built as the top instantiates it. make synth checks this.
+SYN_PARAMS_dsn_window_scheduler := OUTSTANDING=32
+
+# Command put before each run of a large unit and of the assembled top, such as a lock
+# where several people share a machine
+SYN_LOCK ?=
+SYN_LARGE_UNITS := dsn_syndrome_store dsn_window_scheduler dsn_window_memory dsn_sc_encoder \
+                   dsn_sc_arrival dsn_rs_decoder
+# Folder of unit netlists of another build that the top may take where they match
+SYN_UNITS_FROM ?=
+
 SYN_COMMA := ,
 SYN_SPACE := $(subst ,, )
 
-SYN_RUN = SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) tools/synth.tcl
+SYN_RUN  = SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) tools/synth.tcl
+SYN_ELAB = $(GATESYN) elab --keep-hier --as-synthesis $(addprefix --lib ,$(SYNTH_LIB_FILES))
+SYN_SAME = tclsh tools/same_modules.tcl
+SYN_TOP_BUILD = $(SYN_BUILD)/$(TOP)
+
+# What a unit netlist depends on besides its elaboration: script, constraints, libraries
+syn_inputs = cksum tools/synth.tcl $(SYN_SDC) $(SYNTH_LIB_FILES) > $(1)
 
 .PHONY: synth synth-units
 
-# The whole top, with the unit borders kept so that the report counts cells per unit
+# The whole top, built in parts. Each unit is synthesized alone (synth-unit-NAME), the
+# top with the units as black boxes, and the assembled netlist is timed as one design
+# with the top's constraints, so that paths across unit borders count. A unit is taken
+# as it stands where its own elaboration still matches the one of the top and its
+# script, constraints and libraries are unchanged, and built again where not.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(SYN_BUILD)/dsn_fec
-	$(SYN_RUN) $(TOP) $(SYN_FILE_LIST) $(SYN_SDC) $(SYN_BUILD)/dsn_fec $(SYN_THREADS) "$(SYN_UNITS)" \
-	  > $(SYN_BUILD)/dsn_fec/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/dsn_fec/synth.log; exit 1; }
-	sed -n '/^==== results/,/^==== endpoints/p' $(SYN_BUILD)/dsn_fec/synth.log
+	rm -rf $(SYN_TOP_BUILD)
+	mkdir -p $(SYN_TOP_BUILD)/glue
+	$(SYN_ELAB) --top $(TOP) -o $(SYN_TOP_BUILD)/elaborated.v -f $(SYN_FILE_LIST) \
+	  > $(SYN_TOP_BUILD)/elab.log 2>&1 || { tail -20 $(SYN_TOP_BUILD)/elab.log; exit 1; }
+	$(call syn_inputs,$(SYN_TOP_BUILD)/inputs.txt)
+	@units=""; : > $(SYN_TOP_BUILD)/units.txt; \
+	for unit in $(SYN_UNITS); do \
+	  grep -q "^module $$unit(" $(SYN_TOP_BUILD)/elaborated.v || continue; \
+	  units="$$units $$unit"; \
+	  own=$(SYN_BUILD)/units/$$unit; other=$(SYN_UNITS_FROM)/$$unit; \
+	  if [ -f $$own/$$unit.v ] && cmp -s $$own/inputs.txt $(SYN_TOP_BUILD)/inputs.txt \
+	     && $(SYN_SAME) $$own/elaborated.v $(SYN_TOP_BUILD)/elaborated.v; then \
+	    echo $$own/$$unit.v >> $(SYN_TOP_BUILD)/units.txt; \
+	  elif [ -n "$(SYN_UNITS_FROM)" ] && [ -f $$other/$$unit.v ] \
+	       && cmp -s $$other/inputs.txt $(SYN_TOP_BUILD)/inputs.txt \
+	       && $(SYN_SAME) $$other/elaborated.v $(SYN_TOP_BUILD)/elaborated.v; then \
+	    echo $$other/$$unit.v >> $(SYN_TOP_BUILD)/units.txt; \
+	  else \
+	    $(MAKE) --no-print-directory synth-unit-$$unit || exit 1; \
+	    $(SYN_SAME) $$own/elaborated.v $(SYN_TOP_BUILD)/elaborated.v || exit 1; \
+	    echo $$own/$$unit.v >> $(SYN_TOP_BUILD)/units.txt; \
+	  fi; \
+	done; \
+	echo "synth: glue of $(TOP) with black boxes$$units"; \
+	SYNTH_BLACKBOXES="$$units" $(SYN_RUN) $(TOP) $(SYN_TOP_BUILD)/elaborated.v $(SYN_SDC) \
+	  $(SYN_TOP_BUILD)/glue $(SYN_THREADS) > $(SYN_TOP_BUILD)/glue/synth.log 2>&1 \
+	  || { tail -20 $(SYN_TOP_BUILD)/glue/synth.log; exit 1; }
+	$(SYN_LOCK) env SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) tools/assemble.tcl $(TOP) $(SYN_SDC) \
+	  $(SYN_TOP_BUILD) $(SYN_TOP_BUILD)/glue/$(TOP).v $(SYN_TOP_BUILD)/units.txt $(SYN_THREADS) \
+	  > $(SYN_TOP_BUILD)/assemble.log 2>&1 || { tail -20 $(SYN_TOP_BUILD)/assemble.log; exit 1; }
+	sed -n '/^==== results/,/^==== cells/p' $(SYN_TOP_BUILD)/assemble.log
 
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 
+# The elaboration and the input sums written beside the netlist tell make synth what the
+# netlist was built from
 synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYN_BUILD)/units/$*
 	mkdir -p $(SYN_BUILD)/units/$*
-	$(SYN_RUN) $* $(SYN_FILE_LIST) $(SYN_SDC) $(SYN_BUILD)/units/$* $(SYN_THREADS) \
-	  > $(SYN_BUILD)/units/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/units/$*/synth.log; exit 1; }
+	$(SYN_ELAB) --top $* $(addprefix -G ,$(SYN_PARAMS_$*)) -o $(SYN_BUILD)/units/$*/elaborated.v \
+	  -f $(SYN_FILE_LIST) > $(SYN_BUILD)/units/$*/elab.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/units/$*/elab.log; exit 1; }
+	$(call syn_inputs,$(SYN_BUILD)/units/$*/inputs.txt)
+	$(if $(filter $*,$(SYN_LARGE_UNITS)),$(SYN_LOCK)) env SYNTH_PARAMETERS="$(SYN_PARAMS_$*)" $(SYN_RUN) $* $(SYN_FILE_LIST) $(SYN_SDC) \
+	  $(SYN_BUILD)/units/$* $(SYN_THREADS) > $(SYN_BUILD)/units/$*/synth.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/units/$*/synth.log; exit 1; }
 	sed -n '/^==== results/,/^==== cells/p' $(SYN_BUILD)/units/$*/synth.log
 
 # Layout of one unit under the stock OpenROAD flow scripts, with the router in

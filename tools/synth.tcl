@@ -1,9 +1,10 @@
 # Slow-corner synthesis of one module: gatesyn tools/synth.tcl TOP LIST SDC OUT THREADS [KEEP]
 #
-# The Liberty files come from SYNTH_LIB_FILES, in order. The first one sets the
-# time unit, so the cell libraries (ps) must come before the macros (ns).
-# KEEP is a list of module names whose borders stay in the netlist, so that
-# the cell report can give a count per unit.
+# LIST is a file list or a single source. The Liberty files come from SYNTH_LIB_FILES, in
+# order. The first one sets the time unit, so the cell libraries (ps) must come before the
+# macros (ns). KEEP is a list of module names whose borders stay in the netlist.
+# SYNTH_PARAMETERS (NAME=VALUE words) sets parameters of the top, and SYNTH_BLACKBOXES
+# names modules that are left as black boxes.
 
 lassign $argv top file_list sdc_file out_dir threads keep_modules
 
@@ -75,7 +76,12 @@ proc read_file_list {path} {
   }
 }
 
-read_file_list $file_list
+# A file list (.f), or one source such as an elaborated top
+if {[file extension $file_list] eq ".f"} {
+  read_file_list $file_list
+} else {
+  lappend sources $file_list
+}
 
 set read_options [list -top $top]
 foreach name $defines {
@@ -83,6 +89,16 @@ foreach name $defines {
 }
 foreach folder $includes {
   lappend read_options -include $folder
+}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach setting $::env(SYNTH_PARAMETERS) {
+    lappend read_options -parameter $setting
+  }
+}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend read_options -blackbox $module
+  }
 }
 read_rtl {*}$read_options $sources
 
