@@ -68,7 +68,7 @@ SYN_PARAMS_dsn_window_scheduler := OUTSTANDING=32
 SYN_LOCK ?=
 SYN_LARGE_UNITS := dsn_syndrome_store dsn_window_scheduler dsn_window_memory dsn_sc_encoder \
                    dsn_sc_arrival dsn_rs_decoder
-# Folder of unit netlists of another build that the top may take where they match
+# Folders of unit netlists of other builds that the top may take where they match
 SYN_UNITS_FROM ?=
 
 SYN_COMMA := ,
@@ -100,19 +100,19 @@ synth:
 	for unit in $(SYN_UNITS); do \
 	  grep -q "^module $$unit(" $(SYN_TOP_BUILD)/elaborated.v || continue; \
 	  units="$$units $$unit"; \
-	  own=$(SYN_BUILD)/units/$$unit; other=$(SYN_UNITS_FROM)/$$unit; \
-	  if [ -f $$own/$$unit.v ] && cmp -s $$own/inputs.txt $(SYN_TOP_BUILD)/inputs.txt \
-	     && $(SYN_SAME) $$own/elaborated.v $(SYN_TOP_BUILD)/elaborated.v; then \
-	    echo $$own/$$unit.v >> $(SYN_TOP_BUILD)/units.txt; \
-	  elif [ -n "$(SYN_UNITS_FROM)" ] && [ -f $$other/$$unit.v ] \
-	       && cmp -s $$other/inputs.txt $(SYN_TOP_BUILD)/inputs.txt \
-	       && $(SYN_SAME) $$other/elaborated.v $(SYN_TOP_BUILD)/elaborated.v; then \
-	    echo $$other/$$unit.v >> $(SYN_TOP_BUILD)/units.txt; \
-	  else \
+	  own=$(SYN_BUILD)/units/$$unit; found=""; \
+	  for folder in $(SYN_BUILD)/units $(SYN_UNITS_FROM); do \
+	    if [ -f $$folder/$$unit/$$unit.v ] && cmp -s $$folder/$$unit/inputs.txt $(SYN_TOP_BUILD)/inputs.txt \
+	       && $(SYN_SAME) $$folder/$$unit/elaborated.v $(SYN_TOP_BUILD)/elaborated.v; then \
+	      found=$$folder/$$unit/$$unit.v; break; \
+	    fi; \
+	  done; \
+	  if [ -z "$$found" ]; then \
 	    $(MAKE) --no-print-directory synth-unit-$$unit || exit 1; \
 	    $(SYN_SAME) $$own/elaborated.v $(SYN_TOP_BUILD)/elaborated.v || exit 1; \
-	    echo $$own/$$unit.v >> $(SYN_TOP_BUILD)/units.txt; \
+	    found=$$own/$$unit.v; \
 	  fi; \
+	  echo $$found >> $(SYN_TOP_BUILD)/units.txt; \
 	done; \
 	echo "synth: glue of $(TOP) with black boxes$$units"; \
 	SYNTH_BLACKBOXES="$$units" $(SYN_RUN) $(TOP) $(SYN_TOP_BUILD)/elaborated.v $(SYN_SDC) \
