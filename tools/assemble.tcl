@@ -3,7 +3,8 @@
 #
 # GLUE is the netlist of the top with the units as black boxes, and UNIT_LIST a file that
 # names one unit netlist a line. The design is linked as written, so nothing is built
-# again, and timed as one with the wires of the estimate.
+# again, and timed as one with the wires of the estimate. Recovery at asynchronous
+# resets is reported first and then left out.
 
 lassign $argv top sdc_file out_dir glue_netlist unit_list threads
 
@@ -43,6 +44,14 @@ set_thread_count $threads
 read_verilog {*}$netlists
 link_design -as_written $top
 read_sdc $sdc_file
+
+# The synchronized resets reach their registers by nets that are buffered only in
+# layout, as the clock is, so their recovery checks are shown apart here and left out
+# of the figures below, which time data pins and outputs.
+puts "==== recovery"
+report_checks -to [all_registers -async_pins] -format end
+report_checks -to [all_registers -async_pins] -path_count 1
+set_false_path -to [all_registers -async_pins]
 
 puts "==== results"
 report_results
