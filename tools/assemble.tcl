@@ -74,6 +74,10 @@ report_design_area
 puts "==== endpoints"
 report_checks -path_count 300 -format end
 
+# Every failing endpoint, so that misses can be counted by unit
+puts "==== failing"
+report_checks -slack_max 0 -path_count 1000000 -format end
+
 puts "==== paths"
 report_checks -path_count 30
 
