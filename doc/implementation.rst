@@ -2,10 +2,10 @@ Implementation
 ==============
 
 Daisen-FEC is synthesized for ASAP7 at the slow corner and laid out with the
-stock OpenROAD flow scripts. The units below add up to about 2.9 million
-cells (the decoder counted 16 times), 1.3 million of them in the syndrome
-store, so layout takes one unit at a time from one config (``syn/config.mk``) and one constraint file (``syn/constraints.sdc``).
-The commands of the synthesis tool, the router and the equivalence checker are
+stock OpenROAD flow scripts. The whole top comes to about 3.4 million
+cells, 1.3 million of them in the syndrome store, so layout takes one unit
+at a time from one config (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``). The commands of the synthesis tool, the router and the equivalence checker are
 kept in ``tools/``, whose README gives their versions.
 
 Constraints
@@ -26,16 +26,30 @@ no ``test_mode_i``, so that exception is set only where the port exists.
 Synthesis
 ---------
 
-``make synth`` synthesizes the whole top ``dsn_fec`` from
-``rtl/dsn_fec_syn.f`` with the ASAP7 RVT cells at the SS corner (NLDM) and
-the Liberty views of ``fakeram7_256x256`` and ``fakeram7_256x32``. The borders
-of the eleven units below are kept, so that the cell report counts each unit
-alone. ``make synth-units`` synthesizes each unit on its own with the same
-libraries and constraints, and ``make synth-unit-NAME`` does one. Each run
+``make synth-unit-NAME`` synthesizes one unit alone from ``rtl/dsn_fec_syn.f``
+with the ASAP7 RVT cells at the SS corner (NLDM), the Liberty views of
+``fakeram7_256x256`` and ``fakeram7_256x32``, and ``syn/constraints.sdc``.
+Where the top gives a unit other parameter values than its defaults, the unit
+is built with the top's values (``OUTSTANDING = 32`` for
+``dsn_window_scheduler``). ``make synth-units`` runs every unit. Each run
 writes the netlist, the stages that guide the equivalence check, and a log
 with cells, area, worst and total negative slack, the 300 worst endpoints,
 the 30 worst paths, and the worst path from inputs, to outputs and between
 registers. Everything goes to ``build/syn_flow``.
+
+The whole top is too large for one synthesis run on our machines, so
+``make synth`` builds it in parts. The top is elaborated with its hierarchy
+kept, and the units are checked against that elaboration, so that a unit
+netlist built with other parameters or from older RTL is never used. The
+units are then taken from ``make synth-unit-NAME`` (and synthesized again
+where they are missing or out of date), and the top's own logic (registers,
+monitor, error inserter, reset synchronizers, the RS stage and decode core
+wrappers with the decoder clock gates) is synthesized with the units as black
+boxes. Last, the top's netlist and the unit netlists are linked as written,
+nothing is built again, and the whole is timed with ``syn/constraints.sdc``.
+That last step is what times the paths across unit borders, which a unit
+alone sees only as port budgets. ``tools/README.rst`` lists the steps and
+their settings.
 
 The synthesis tool gives two slack figures. The reported slack uses ideal
 clocks and wires estimated from fan-out, before any repair. The tool's own
@@ -68,8 +82,44 @@ answer other than a proof.
 Results
 -------
 
-Synthesis at the slow corner, from ``make synth-units`` (each line is
-``make synth-unit-NAME``):
+Synthesis of the whole top at the slow corner, from ``make synth`` (the
+assembled netlist timed as one design):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Worst setup slack (ps)
+     - Total negative slack (ps)
+   * - Full (``rtl/dsn_fec_syn.f``)
+     - 3,419,241
+     - 407,823
+     - 537,697
+     - -284
+     - -652,454
+   * - Lite (``rtl/dsn_fec_lite_syn.f``)
+     - 3,099,064
+     - 369,595
+     - 493,884
+     - -284
+     - -652,454
+
+The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
+and 11 ``fakeram7_256x32`` macros, and 18,980 cells of the top's own logic.
+The slacks time data pins and outputs with the reported-slack model (ideal
+clocks, wires by fan-out). Recovery at the asynchronous resets is reported
+apart and left out of these figures, because the synchronized resets are
+buffered only in layout, as the clock is. Before that buffering a single
+reset net drives every register of a unit, so its recovery slack is
+meaningless here (-77,836 ps on the receive reset). The synthesis tool gives
+no layout estimate for an assembled netlist.
+
+Synthesis of each unit alone at the slow corner, from ``make synth-units``
+(each line is ``make synth-unit-NAME``). These are the netlists that the
+whole-top figures above assemble:
 
 .. list-table::
    :header-rows: 1
@@ -89,26 +139,26 @@ Synthesis at the slow corner, from ``make synth-units`` (each line is
      - +1,209
      - +1,240
    * - ``dsn_syndrome_store``
-     - 1,295,063
-     - 117,312
-     - 175,867
-     - -94
-     - +343
-     - +42
+     - 1,297,102
+     - 117,344
+     - 175,743
+     - -12
+     - +407
+     - +14
    * - ``dsn_window_scheduler``
-     - 251,451
-     - 25,617
-     - 33,069
-     - -2,506
-     - -1,696
-     - -2,093
+     - 422,137
+     - 79,516
+     - 60,424
+     - -480
+     - +214
+     - +7
    * - ``dsn_window_memory``
-     - 177,822
-     - 33,961
-     - 84,435
-     - +215
-     - +215
-     - +140
+     - 547,681
+     - 50,513
+     - 129,818
+     - -283
+     - -283
+     - +10
    * - ``dsn_rx_aligner``
      - 21,844
      - 5,831
@@ -131,12 +181,12 @@ Synthesis at the slow corner, from ``make synth-units`` (each line is
      - +1,589
      - +814
    * - ``dsn_sc_encoder``
-     - 259,470
-     - 38,385
-     - 36,682
-     - +263
-     - +263
-     - +15
+     - 231,946
+     - 39,325
+     - 34,716
+     - +915
+     - +915
+     - +528
    * - ``dsn_sc_arrival``
      - 270,108
      - 38,018
@@ -158,6 +208,20 @@ Synthesis at the slow corner, from ``make synth-units`` (each line is
      - +885
      - +885
      - +216
+
+A unit alone sees each input arrive 1,031 ps after the edge, so its worst
+slack is often on an input. At the top most unit inputs come straight from a
+neighbour's register and arrive far earlier, which the whole-top figures
+show.
+
+The encoder read its column entry for a closing row with one 510-way
+multiplexer, written as a priority chain, between the segment registers and
+``target_q``. That path had 15 ps in the layout estimate. The read is now
+split across that register: one entry of each group of 32 columns is taken
+in the cycle where the row closes, and the group is picked in the next cycle
+on the way to the parity bits. The cycle timing of the unit is unchanged, so
+the transmit line is the same word for word. The worst path in the layout
+estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 
 Layout, from ``make pnr PNR_UNIT=NAME``:
 
@@ -224,8 +288,9 @@ Failing paths
 -------------
 
 Every path with negative slack in the synthesis runs above is listed here
-with the change that we propose in the RTL. Slacks are the reported slack of
-``make synth-unit-NAME`` at the slow corner.
+with the change that we propose in the RTL. Slacks are the reported slack at
+the slow corner, of ``make synth`` for the whole top and of
+``make synth-unit-NAME`` for a unit alone.
 
 .. list-table::
    :header-rows: 1
@@ -235,56 +300,49 @@ with the change that we propose in the RTL. Slacks are the reported slack of
      - Path
      - Slack (ps)
      - Proposed RTL change
+   * - ``dsn_window_memory``
+     - ``u_flip_in.pending`` to ``g_bank[].g_half[].u_rmw.queue``
+       (alone, and all 7,892 failing endpoints of the whole top)
+     - -284
+     - The lowest pending flip of each macro is picked in
+       ``dsn_window_flip_in``, and in the same cycle ``dsn_window_rmw`` counts
+       the pushes below each lane (the ``$countones`` prefix), adds that to
+       ``tail`` and decodes the queue entry to write. Register the picked
+       pushes (``push_i``, row and bit) at the input of ``dsn_window_rmw``
+       and write the queue a cycle later, with ``room_o`` asking for room for
+       one more set of pushes, so that the pick and the queue write fall in
+       different cycles.
    * - ``dsn_window_scheduler``
-     - ``u_route.head_q`` to ``u_issue.token_q``, and to
-       ``u_route.done_q``, ``level_q``, ``head_q`` and
-       ``u_issue.route_out_q``
-     - -1,696
-     - In ``dsn_sched_route`` the head entry is read from the buffer, each
-       flip's position is compared and reduced, its delta is looked up, and
-       then a chain of 48 steps per lane counts the updates taken, before
-       ``pop`` reaches the token counters of ``dsn_sched_issue``. Compute
-       lane, entry, slot and delta of every flip when the result is written
-       into ``buffer_q`` and keep those in the buffer. Pick the first four
-       requests of a lane with a parallel prefix count, or four find-first
-       stages on masked request vectors, in place of the serial
-       ``picked`` counter. Register ``done_o`` so that the token update
-       starts a new cycle. The in-flight count then drops one cycle later,
-       which only delays issue.
-   * - ``dsn_window_scheduler``
-     - ``lane_ready_i`` to ``upd_o``
-     - -2,506
-     - The same picking chain lies between the port and the output, and at
-       the top it continues into the merge and queue logic of the store.
-       Register ``upd_o`` in the router and have the store's
-       ``lane_ready_o`` mean room for two cycles of updates
-       (``level_q <= DEPTH - 2 * PORTS`` in ``dsn_store_queue``), so that no
-       path crosses from the store through the router and back.
+     - ``resp_i`` to ``u_route.upd_q`` (alone)
+     - -480
+     - Met at the top, where ``resp_i`` comes from the output registers of the
+       component decoders: the whole top has no failing endpoint in the
+       scheduler. The miss is the unit's 1,031 ps input budget in front of
+       the router's ranking of crossing updates. No change is needed for the
+       design. To close it at the unit too, register ``resp_i`` in the veto
+       stage before the ranking.
    * - ``dsn_syndrome_store``
-     - ``row_syn_i`` to ``g_lane[].u_lane.state_q`` and ``stale_q``
-     - -94
-     - The lane routing of arrival rows (the ``row_upd`` loop over
-       ``ARRIVAL_ROWS``) and the slot and entry decode of the lane share a
-       cycle with the 1,031 ps input budget. ``dsn_sc_arrival`` registers
-       ``row_syn_o``, so at the top this path is likely to pass, but no
-       whole-top figure shows it. To close it at the unit, register
-       ``row_upd`` before the lanes and delay ``complete_o`` of
-       ``dsn_sc_arrival`` by the same cycle, so that a set is still not
-       issued before its last row is in.
-
-Two units pass with little margin by the layout estimate. ``dsn_sc_encoder``
-has 15 ps (``u_seg_syndrome.seg_q3`` to ``target_q``) and the syndrome store
-42 ps, so a pipeline stage between the segment syndromes and the target
-register of the encoder is worth planning now.
+     - ``row_syn_i`` to ``g_lane[].u_lane.state_q`` (alone)
+     - -12
+     - Met at the top, where ``row_syn_i`` comes from registers of
+       ``dsn_sc_arrival``. The miss is the input budget in front of the lane
+       routing of arrival rows. To close it at the unit too, register the
+       routed rows (``row_upd``) before the lanes and delay ``complete_o`` of
+       ``dsn_sc_arrival`` by the same cycle.
 
 What was not run
 ----------------
 
-- ``make synth`` on the whole top did not finish. It was stopped after 24.5
-  minutes at 14 GB of memory, on a shared machine with 4 threads. The
-  figures above are therefore per unit, and the top-level logic around the
-  units (registers, monitor, error inserter, RS stages and the decode core
-  wrapper) was not synthesized.
+- Units whose elaboration, script, constraints and libraries were the same
+  as in an earlier run were not synthesized again. The synthesis tool gives
+  the same netlist for the same inputs, and ``make synth`` checks the
+  elaboration of every unit against the top's before it takes a netlist. So
+  the figures of ``dsn_syndrome_store`` and ``dsn_window_memory`` come from
+  runs made before the last changes to their files, which leave the
+  elaborated design as it was, and the lite build takes every unit from the
+  full build because each unit elaborates alike in both.
+- The synthesis tool times setup and recovery only, not hold, and gives no
+  layout estimate for the assembled top.
 - Layout was run for five units. Three finished, ``dsn_rs_encoder`` was
   taken to global routing only, to try that stage, and ``dsn_window_memory``
   was stopped after 23 minutes in the clock tree step. Setup was met there
@@ -294,8 +352,7 @@ What was not run
   brought that to 126 ps when it was stopped. The clock reaches the
   registers of this unit up to 617 ps after the port, while an input may
   change 20 ps after the edge, so every input path needs a long chain of
-  hold buffers. The other
-  six units were not laid out.
+  hold buffers. The other six units were not laid out. These layouts were
+  made before the later RTL changes and were not repeated.
 - ``make equiv`` was run on the three routed units only.
-- The lite build was not synthesized. No gate-level simulation of a netlist
-  was run.
+- No gate-level simulation of a netlist was run.
