@@ -75,6 +75,61 @@ which is the word's arrival. The aligner numbers the valid words, and that
 number modulo 2,560 is the word's window address, so every unit can turn a
 (block, row, bit) into a memory address without asking the memory.
 
+Receive mode and protection
+---------------------------
+
+The aligner keeps a mode-known bit beside the receive mode. A flush or a
+receive reset clears it, and it is set at the first multiframe boundary in
+lock that has a force or a vote that is not a tie, or in the frame that
+completes the lock when ``RX_MODE.FORCE`` is 2 or 3. While it is clear the
+mode reads staircase and every word carries ``mode_unknown``. No other unit
+needs a mode of its own for this. The RS decoder takes a row only in RS mode,
+and RS mode is always known. The scheduler counts an unknown word like a word
+out of lock, so its block is not whole and neither it nor the block after it
+is protected. The window memory stores the bit with each word's frame
+fields, and the deframer flags a client word with ``tuser[1]`` when any
+of its frame words had it, the same way as an early departure.
+
+Protection is decided in ``dsn_sched_period``. A block becomes protected when
+its last word arrives, but not if its flags were already taken for its
+departure (F_LEAD cycles before its first word leaves), since a block that
+starts to depart before it is complete is never decoded. Taking the flags
+also freezes the block. A flush clears the protection of every block that is
+not frozen. Frozen blocks have had their flags sent, and their remaining words
+leave with those flags.
+
+Two cases need care after a flush. When the lock comes back in the middle of
+a block, that block's start word arrived out of lock and made no record. The
+first word in lock then makes a record for the block it lies in (the first
+word of frame *f* > 0 is in block *f* div 2, and frame 0 holds only overhead
+ahead of its start word), which is never whole. Without it no
+flags would be sent for the block, and the deframer would use the flags it
+still holds for an older block with the same 3-bit tag. The second case is the
+syndrome store. A new block normally reuses the slot that a column load has
+already mapped to it, but after a flush the same tag and block number can
+come back (for instance after a far-end restart at MFAS 0). A flush therefore
+marks every mapping stale, and a stale mapping is never reused.
+
+The same restart can give a new block the tag of a block whose words are
+still in the window and whose flags were not sent yet. The scheduler then
+sends flags for the old block first, as an orphan with no protection and no
+rows, which is what the flush left it with.
+
+The RS decoder finishes every row whose last word arrived before a flush.
+Only the row in mid-arrival is dropped, because its words after the flush
+belong to another stream.
+
+Flip landing
+------------
+
+The staircase and RS flips share the window memory's group FIFO, split stage
+and macro queues. Each group carries a bit that says which decoder sent it,
+and each macro queue counts its staircase entries, so the memory can report
+when no staircase flip is pending while RS corrections are still on their way.
+The scheduler's landing check (every flip of a period has landed by
+*s* + T_SCHED) reads that report, so RS traffic neither hides nor fakes a late
+staircase flip.
+
 The decode core
 ---------------
 
@@ -85,6 +140,17 @@ whole group is read in one cycle. Updates come from three sources: arrival
 row syndromes and column loads, the own delta of a decoded component, and
 crossing updates. Lane queues take up to four updates a cycle and drain one,
 and updates to the same entry are XOR-merged on the way.
+
+Arrival row syndromes are mapped to their slots as they come in and land in
+the store one cycle later. The decode core passes the block completion to
+the scheduler one cycle late as well, so a set is never issued before its
+last row is in. Inside a lane, the updates of one cycle that hit the same
+entry are merged first, so that every entry takes at most one of them and an
+OR replaces the XOR of each source. Each set of a lane has its own clock
+gate, opened only in a cycle that writes the set, and each queue gates the
+clock of its array in cycles without input. The state of a set that takes no
+write therefore holds without clock edges, and the result is the same as
+without the gates.
 
 The scheduler walks the passes in the order ``d = 2, 0, 3, 1``. It issues a
 set only when nothing can still be on its way to that set, because decoding
@@ -116,10 +182,13 @@ point (the last issue of a busy period comes within a few cycles of
 T_ISSUE).
 
 The router samples each lane's ready a cycle before the pick, so an update
-can reach the store two cycles after the ready it was sent on. Each store
-queue therefore gives its ready from a register, and only while it has room
-for three cycles of four updates. No combinational path runs from the store
-through the router and back.
+can reach the store two cycles after the ready it was sent on. The store
+therefore drives ``lane_ready_o`` straight from a register, and when it is
+high in cycle t the lane takes four updates in each of the cycles t, t + 1
+and t + 2. A queue of depth D is ready only up to a level of D − 9, because
+it grows by at most three entries a cycle (four in, one out). Every queue
+asserts that it never drops an update, and no combinational path runs from
+the store through the router and back.
 
 The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots

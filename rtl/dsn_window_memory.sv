@@ -31,7 +31,7 @@ module dsn_window_memory
     input  flip_t       [FLIP_GROUP-1:0] rs_flip_i,
     input  logic                         rs_flip_valid_i,
     output logic                         rs_flip_ready_o,
-    output logic                         flips_idle_o,
+    output logic                         sc_flips_idle_o,
     output flip_count_t                  flip_count_o,
     output logic                         early_o
 );
@@ -55,7 +55,7 @@ module dsn_window_memory
   localparam int unsigned HALF_W_BITS = $clog2(HALF_W);
 
   typedef struct packed {
-    logic                     spare;
+    logic                     mode_unknown;
     fec_mode_e                mode;
     logic                     mf_locked;
     logic [FRAME_INDEX_W-1:0] frame_index;
@@ -141,12 +141,13 @@ module dsn_window_memory
   logic                arrive_wait;
 
   always_comb begin
-    arrive_meta             = '0;
-    arrive_meta.mode        = word_i.mode;
-    arrive_meta.mf_locked   = word_i.mf_locked;
-    arrive_meta.frame_index = word_i.frame_index;
-    arrive_meta.word_index  = word_i.word_index;
-    arrive_meta.arrival     = now;
+    arrive_meta              = '0;
+    arrive_meta.mode         = word_i.mode;
+    arrive_meta.mode_unknown = word_i.mode_unknown;
+    arrive_meta.mf_locked    = word_i.mf_locked;
+    arrive_meta.frame_index  = word_i.frame_index;
+    arrive_meta.word_index   = word_i.word_index;
+    arrive_meta.arrival      = now;
   end
 
   assign buffer_write = buffer_valid && !(depart && depart_at.bank == buffer_at.bank);
@@ -178,8 +179,9 @@ module dsn_window_memory
   logic [MACROS-1:0][FLIP_LANES-1:0]                  push;
   logic [MACROS-1:0][FLIP_LANES-1:0][      ROW_W-1:0] push_row;
   logic [MACROS-1:0][FLIP_LANES-1:0][HALF_W_BITS-1:0] push_bit;
+  logic                                               push_sc;
   logic [MACROS-1:0]                                  queue_room;
-  logic                                               input_idle;
+  logic                                               input_sc_idle;
 
   dsn_window_flip_in #(
       .flip_t(flip_t),
@@ -198,8 +200,9 @@ module dsn_window_memory
       .push_o(push),
       .push_row_o(push_row),
       .push_bit_o(push_bit),
+      .push_sc_o(push_sc),
       .room_i(queue_room),
-      .idle_o(input_idle)
+      .sc_idle_o(input_sc_idle)
   );
 
   // Banks
@@ -216,7 +219,7 @@ module dsn_window_memory
   logic [   MACROS-1:0]                    rmw_we;
   logic [   MACROS-1:0][        ROW_W-1:0] rmw_addr;
   logic [   MACROS-1:0][       HALF_W-1:0] rmw_wdata;
-  logic [   MACROS-1:0]                    rmw_idle;
+  logic [   MACROS-1:0]                    rmw_sc_idle;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_ones;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_zeros;
 
@@ -283,6 +286,7 @@ module dsn_window_memory
           .push_i(push[M]),
           .push_row_i(push_row[M]),
           .push_bit_i(push_bit[M]),
+          .push_sc_i(push_sc),
           .room_o(queue_room[M]),
           .free_i(macro_free[M]),
           .ce_o(rmw_ce[M]),
@@ -292,7 +296,7 @@ module dsn_window_memory
           .rdata_i(rdata),
           .ones_o(macro_ones[M]),
           .zeros_o(macro_zeros[M]),
-          .idle_o(rmw_idle[M]),
+          .sc_idle_o(rmw_sc_idle[M]),
           .access_i(bank_read[b] || bank_write[b]),
           .access_row_i(bank_row[b])
       );
@@ -338,7 +342,7 @@ module dsn_window_memory
   logic               out_valid;
   logic               out_early;
   logic  [WORD_W-1:0] out_data;
-  // The spare bit and the arrival time stop at the read stage
+  // The arrival time stops at the read stage
   // verilator lint_off UNUSEDSIGNAL
   meta_t              out_meta;
   // verilator lint_on UNUSEDSIGNAL
@@ -362,14 +366,15 @@ module dsn_window_memory
   end
 
   always_comb begin
-    dep_o             = '0;
-    dep_o.valid       = out_valid;
-    dep_o.data        = out_data;
-    dep_o.word_index  = out_meta.word_index;
-    dep_o.frame_index = out_meta.frame_index;
-    dep_o.mf_locked   = out_meta.mf_locked;
-    dep_o.mode        = out_meta.mode;
-    dep_o.early       = out_early;
+    dep_o              = '0;
+    dep_o.valid        = out_valid;
+    dep_o.data         = out_data;
+    dep_o.word_index   = out_meta.word_index;
+    dep_o.frame_index  = out_meta.frame_index;
+    dep_o.mf_locked    = out_meta.mf_locked;
+    dep_o.mode         = out_meta.mode;
+    dep_o.mode_unknown = out_meta.mode_unknown;
+    dep_o.early        = out_early;
   end
 
   // Flip counts, paid out at most 63 a cycle so that no flip is lost in the narrow field
@@ -420,7 +425,8 @@ module dsn_window_memory
     end
   end
 
-  assign flips_idle_o = input_idle && (&rmw_idle);
+  // Staircase flips only, RS corrections keep their own timing
+  assign sc_flips_idle_o = input_sc_idle && (&rmw_sc_idle);
 
 `ifndef SYNTHESIS
   a_addr_tracks :

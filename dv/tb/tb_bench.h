@@ -36,6 +36,7 @@ class Bench {
   // Runs until `done` holds; a run past `limit` cycles fails the test
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   uint64_t cycle() const { return cycle_; }
+  Vdsn_fec* top() const { return top_.get(); }
 
   // rst_n low for `cycles`, released, and the two synchronizing edges
   void power_on(int cycles = 4);
@@ -49,6 +50,8 @@ class Bench {
 
   // Reads BUILD and sets the receive delay
   void read_build();
+  // Writes RX_MODE.FORCE; rx_config() and a running model follow it
+  void set_rx_force(uint32_t value);
   dsn::RxConfig rx_config() const;
   void start_rx_model(const dsn::RxConfig& config);
   void stop_rx_model();
@@ -80,6 +83,7 @@ class Bench {
   uint32_t build = 0;
   uint32_t d_rx = 0;
   uint32_t latency = 2541;
+  uint32_t rx_force = 0;
   bool rs_built = false;
   bool errins_built = false;
 
