@@ -341,6 +341,13 @@ What was not run
   runs made before the last changes to their files, which leave the
   elaborated design as it was, and the lite build takes every unit from the
   full build because each unit elaborates alike in both.
+- The figures above predate the latest RTL changes to the syndrome store,
+  the window memory, the scheduler's period logic, the receive aligner and
+  deframer, the arrival unit and the RS decoder. Those seven units and the
+  whole top were not synthesized again after these changes, and their
+  elaborations no longer match the netlists measured here, so the next
+  ``make synth`` builds them anew. The encoder, the transmit framer, the
+  RS encoder and the component decoder are unchanged.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
 - Layout was run for five units. Three finished, ``dsn_rs_encoder`` was
