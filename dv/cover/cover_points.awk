@@ -1,0 +1,53 @@
+# Hit counts of the cover properties in dv/cover. Takes the cover sources, then the
+# merged coverage data; a cover point with no hits or missing from the data fails.
+
+FNR == 1 {
+  data = FILENAME ~ /\.dat$/
+}
+
+!data && /^module / {
+  module = $2
+  sub(/[^A-Za-z0-9_].*/, "", module)
+  next
+}
+
+!data && /^[ \t]*c_[A-Za-z0-9_]+[ \t]*:[ \t]*$/ {
+  name = $1
+  sub(/:.*/, "", name)
+  key = module "." name
+  if (!(key in expected)) {
+    expected[key] = 1
+    order[++points] = key
+  }
+  next
+}
+
+data && /\001t\002user\001/ {
+  page = $0
+  sub(/.*\001page\002v_user\//, "", page)
+  sub(/\001.*/, "", page)
+  name = $0
+  sub(/.*\001o\002/, "", name)
+  sub(/\001.*/, "", name)
+  hits[page "." name] += $NF
+  seen[page "." name] = 1
+}
+
+END {
+  if (!points) {
+    print "no cover property found in the cover sources"
+    exit 1
+  }
+  for (i = 1; i <= points; i++) {
+    key = order[i]
+    if (!(key in seen)) {
+      printf "%-56s %s\n", key, "MISSING from the data"
+      missing++
+    } else {
+      printf "%-56s %12d%s\n", key, hits[key], hits[key] > 0 ? "" : "  NOT HIT"
+      if (hits[key] == 0) missing++
+    }
+  }
+  printf "cover points: %d of %d hit\n", points - missing, points
+  exit missing > 0
+}
