@@ -14,7 +14,7 @@ TOP        := dsn_fec
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt
 SLANG_LINT     := $(SLANG) --top $(TOP) -Wextra -Werror
 
-.PHONY: all lint lint-full lint-lite test elab clean
+.PHONY: all lint lint-full lint-lite test coverage elab clean
 
 all: lint test
 
@@ -29,6 +29,7 @@ lint-lite:
 	$(SLANG_LINT) -D DSN_LITE -f $(RTL_LITE_F)
 
 include tools/flow.mk
+include dv/cover/cover.mk
 include dv/model/model.mk
 include dv/unit/bch/unit.mk
 include dv/unit/rs/unit.mk
@@ -49,6 +50,41 @@ test:
 	done; \
 	$(PYTHON) dv/scripts/summarize.py $(BUILD)/logs $(TEST_TARGETS) || status=1; \
 	exit $$status
+
+# Line, branch and cover-point coverage of the CI runs, unit and top level. The benches
+# are built with coverage, so the data that make test left are merged as they are, and
+# only a run older than its bench is made again. Fails below COVERAGE_LIMIT percent of
+# the RTL's lines or branches over all runs, or on a cover point with no hits.
+COVERAGE_LIMIT := 90
+COVERAGE_DIR   := $(BUILD)/coverage
+COVERAGE_BINS   = $(BCH_FULL_BIN) $(BCH_FORMAL_BIN) $(RS_BIN) $(CORE_BIN) $(TB_BIN) $(TB_LITE_BIN)
+COVERAGE_DATA   = $(BCH_COVERAGE_DATA) $(RS_COVERAGE_DATA) $(CORE_COVERAGE_DATA) $(TB_COVERAGE_DATA)
+
+coverage_merge = verilator_coverage --write $(COVERAGE_DIR)/$(1).dat $(2) && \
+	verilator_coverage --filter-type line --write-info $(COVERAGE_DIR)/$(1).info $(COVERAGE_DIR)/$(1).dat
+
+coverage:
+	@start=$$(date +%s); \
+	for bin in $(COVERAGE_BINS); do $(MAKE) --no-print-directory $$bin || exit 1; done; \
+	echo "builds took $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j2 $(COVERAGE_DATA); status=$$?; \
+	echo "runs took $$(( $$(date +%s) - start )) s"; exit $$status
+	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
+	@$(call coverage_merge,units,$(BCH_BUILD_DIR)/coverage/*.dat $(RS_COVERAGE_DATA) $(CORE_BUILD_DIR)/coverage/*.dat)
+	@$(call coverage_merge,full,$(TB_BUILD)/coverage/*.dat)
+	@$(call coverage_merge,lite,$(TB_LITE_BUILD)/coverage/*.dat)
+	@$(call coverage_merge,merged,$(COVERAGE_DIR)/units.dat $(COVERAGE_DIR)/full.dat $(COVERAGE_DIR)/lite.dat)
+	@status=0; \
+	for set in units full lite; do \
+	  awk -v name=$$set -v table=$(COVERAGE_DIR)/$$set.txt -f dv/tb/coverage_summary.awk \
+	    $(COVERAGE_DIR)/$$set.info || status=1; \
+	done; \
+	awk -v name=merged -v table=$(COVERAGE_DIR)/merged.txt -v limit=$(COVERAGE_LIMIT) \
+	  -f dv/tb/coverage_summary.awk $(COVERAGE_DIR)/merged.info || status=1; \
+	awk -f $(COVER_DIR)/cover_points.awk $(COVER_SV) $(COVERAGE_DIR)/merged.dat \
+	  > $(COVERAGE_DIR)/cover_points.txt || status=1; \
+	tail -n 1 $(COVERAGE_DIR)/cover_points.txt; grep -E 'NOT HIT|MISSING' $(COVERAGE_DIR)/cover_points.txt; \
+	echo "tables in $(COVERAGE_DIR)"; exit $$status
 
 clean:
 	rm -rf $(BUILD)

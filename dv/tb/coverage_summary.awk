@@ -1,4 +1,6 @@
-# Line and branch coverage of the RTL sources in an lcov file
+# Line and branch coverage of the RTL sources in an lcov file. Prints one line for the
+# whole RTL, and the table by file into `table` when set. With `limit` set, a figure
+# below it fails.
 
 /^SF:/ {
   file = substr($0, 4)
@@ -46,19 +48,35 @@ function percent(hit, total) {
 
 END {
   if (!files) {
-    print "no RTL source in the coverage data"
+    print name ": no RTL source in the coverage data"
     exit 1
   }
-  printf "%-36s %16s %8s %16s %8s\n", "file", "lines hit", "", "branches hit", ""
+  if (table != "") {
+    printf "%-36s %16s %8s %16s %8s\n", "file", "lines hit", "", "branches hit", "" > table
+  }
   for (i = 1; i <= files; i++) {
     f = order[i]
-    printf "%-36s %16s %8s %16s %8s\n", f, (lines_hit[f] + 0) "/" (lines[f] + 0), percent(lines_hit[f], lines[f]),
-           (branches_hit[f] + 0) "/" (branches[f] + 0), percent(branches_hit[f], branches[f])
+    if (table != "") {
+      printf "%-36s %16s %8s %16s %8s\n", f, (lines_hit[f] + 0) "/" (lines[f] + 0), percent(lines_hit[f], lines[f]),
+             (branches_hit[f] + 0) "/" (branches[f] + 0), percent(branches_hit[f], branches[f]) > table
+    }
     total_lines += lines[f]
     total_lines_hit += lines_hit[f]
     total_branches += branches[f]
     total_branches_hit += branches_hit[f]
   }
-  printf "%-36s %16s %8s %16s %8s\n", "total", total_lines_hit "/" total_lines, percent(total_lines_hit, total_lines),
-         total_branches_hit "/" total_branches, percent(total_branches_hit, total_branches)
+  if (table != "") {
+    printf "%-36s %16s %8s %16s %8s\n", "total", total_lines_hit "/" total_lines, percent(total_lines_hit, total_lines),
+           total_branches_hit "/" total_branches, percent(total_branches_hit, total_branches) > table
+  }
+  printf "%-12s lines %6d/%-6d %7s   branches %6d/%-6d %7s", name, total_lines_hit, total_lines,
+         percent(total_lines_hit, total_lines), total_branches_hit, total_branches,
+         percent(total_branches_hit, total_branches)
+  low = 0
+  if (limit != "") {
+    low = 100 * total_lines_hit < limit * total_lines || 100 * total_branches_hit < limit * total_branches
+    printf "   %s", low ? "below " limit "%" : "at least " limit "%"
+  }
+  printf "\n"
+  exit low
 }

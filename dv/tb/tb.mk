@@ -1,18 +1,21 @@
 # Top-level testbench, included from the top Makefile
 
+# The CI binaries carry line, branch and cover-point counters, so that make coverage
+# merges the data of the CI run instead of building and running everything again.
+# TB_COVERAGE=0 builds plain binaries in folders of their own, for triage.
 TB_DIR        := dv/tb
+TB_COVERAGE   ?= 1
 ifeq ($(TB_COVERAGE),1)
-TB_BUILD      := $(BUILD)/tb/cov
-TB_LITE_BUILD := $(BUILD)/tb_lite/cov
-else
 TB_BUILD      := $(BUILD)/tb
 TB_LITE_BUILD := $(BUILD)/tb_lite
+else
+TB_BUILD      := $(BUILD)/tb_plain
+TB_LITE_BUILD := $(BUILD)/tb_lite_plain
 endif
 TB_VERILATOR  ?= verilator
 TB_CXX        ?= g++
 TB_SEED       ?= 1
 TB_SCALE      ?= 1
-TB_COVERAGE   ?= 0
 
 TB_MODEL_CPP := $(wildcard dv/model/dsn_*.cpp)
 TB_CHECK_CPP := $(TB_DIR)/tb_check.cpp
@@ -29,7 +32,9 @@ TB_VERILATOR_FLAGS := --cc --exe --assert \
 TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 ifeq ($(TB_COVERAGE),1)
-TB_VERILATOR_FLAGS += --coverage-line --coverage-user
+TB_VERILATOR_FLAGS += $(COVER_FLAGS)
+TB_COVER_SV := $(COVER_SV)
+TB_COVER_DEPS := $(COVER_SV) $(COVER_VLT)
 TB_COVERAGE_RUN = --coverage-dir $(abspath $(1))/coverage
 endif
 
@@ -46,21 +51,21 @@ tb_list_sources = $(shell cat $(1) $$(sed -n 's/^-f //p' $(1)) 2>/dev/null | sed
 TB_RTL_SOURCES      = $(sort $(filter %.sv,$(call tb_list_sources,$(RTL_F))))
 TB_RTL_LITE_SOURCES = $(sort $(filter %.sv,$(call tb_list_sources,$(RTL_LITE_F))))
 
-.PHONY: test-top test-top-long test-top-full test-top-lite tb-build tb-selftest coverage-top
+.PHONY: test-top test-top-long test-top-full test-top-lite tb-build tb-selftest
 
 tb-build: $(TB_BIN) $(TB_LITE_BIN)
 
 # The design is verilated again only when the RTL changes. The testbench sources are
 # compiled by the generated makefile, which tracks their headers.
-$(TB_BUILD)/Vdsn_fec.mk: $(RTL_F) $(TB_RTL_SOURCES)
-	mkdir -p $(TB_BUILD)/coverage
-	$(TB_VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD) -f $(RTL_F) \
+$(TB_BUILD)/Vdsn_fec.mk: $(RTL_F) $(TB_RTL_SOURCES) $(TB_COVER_DEPS)
+	mkdir -p $(TB_BUILD)
+	$(TB_VERILATOR) $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD) -f $(RTL_F) $(TB_COVER_SV) \
 		$(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
-$(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES)
-	mkdir -p $(TB_LITE_BUILD)/coverage
+$(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES) $(TB_COVER_DEPS)
+	mkdir -p $(TB_LITE_BUILD)
 	$(TB_VERILATOR) $(TB_VERILATOR_FLAGS) +define+DSN_LITE -CFLAGS -DDSN_LITE --Mdir $(TB_LITE_BUILD) \
-		-f $(RTL_LITE_F) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
+		-f $(RTL_LITE_F) $(TB_COVER_SV) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
 $(TB_BIN): $(TB_BUILD)/Vdsn_fec.mk $(TB_DEPS)
 	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(TB_MAKE_FLAGS) Vdsn_fec
@@ -80,13 +85,19 @@ tb-selftest: $(TB_SELFTEST)
 tb_timed = start=$$(date +%s); $(2); status=$$?; \
 	echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
 
+# A run starts with an empty coverage folder and leaves a stamp there once it has
+# printed its closing line, which make coverage takes as the data of the binary.
+tb_ci_run = rm -rf $(1)/coverage; mkdir -p $(1)/coverage; start=$$(date +%s); \
+	$(3) --ci $(TB_RUN_FLAGS) --scale $(TB_SCALE) $(call TB_COVERAGE_RUN,$(1)) | tee $(1)/ci.log; \
+	status=$${PIPESTATUS[0]}; echo "$(2) took $$(( $$(date +%s) - start )) s"; \
+	if grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' $(1)/ci.log; then touch $(1)/coverage/ci.done; fi; \
+	exit $$status
+
 test-top-full: $(TB_BIN)
-	@$(call tb_timed,full run,($(TB_BIN) --ci $(TB_RUN_FLAGS) --scale $(TB_SCALE) \
-		$(call TB_COVERAGE_RUN,$(TB_BUILD)) | tee $(TB_BUILD)/ci.log; exit $${PIPESTATUS[0]}))
+	@$(call tb_ci_run,$(TB_BUILD),full run,$(TB_BIN))
 
 test-top-lite: $(TB_LITE_BIN)
-	@$(call tb_timed,lite run,($(TB_LITE_BIN) --ci $(TB_RUN_FLAGS) --scale $(TB_SCALE) \
-		$(call TB_COVERAGE_RUN,$(TB_LITE_BUILD)) | tee $(TB_LITE_BUILD)/ci.log; exit $${PIPESTATUS[0]}))
+	@$(call tb_ci_run,$(TB_LITE_BUILD),lite run,$(TB_LITE_BIN))
 
 # One closing line for both builds, which the test summary reads
 TB_SUM = /^[0-9]+ known issues failed as listed$$/ { known += $$1 } \
@@ -104,21 +115,17 @@ test-top: tb-selftest
 	echo "both runs took $$(( $$(date +%s) - start )) s"; \
 	awk '$(TB_SUM)' $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log || status=1; exit $$status
 
-# Line and branch coverage of the RTL over the CI set of both builds. The figures are
-# reported, not judged, so a failing test or a low figure still exits 0.
-TB_COVERAGE_DIR := $(BUILD)/tb/cov/coverage
+# Coverage data of the CI runs. A run whose binary is newer than its stamp is made
+# again. Failing tests leave their data, and make test reports them.
+TB_COVERAGE_DATA := $(TB_BUILD)/coverage/ci.done $(TB_LITE_BUILD)/coverage/ci.done
 
-coverage-top:
-	@$(call tb_timed,coverage builds,$(MAKE) --no-print-directory -j2 TB_COVERAGE=1 \
-		$(BUILD)/tb/cov/Vdsn_fec $(BUILD)/tb_lite/cov/Vdsn_fec)
-	rm -f $(BUILD)/tb/cov/coverage/*.dat $(BUILD)/tb_lite/cov/coverage/*.dat
-	-@$(MAKE) --no-print-directory -k -j2 -Otarget TB_COVERAGE=1 test-top-full test-top-lite
-	@ls $(BUILD)/tb/cov/coverage/*.dat $(BUILD)/tb_lite/cov/coverage/*.dat > /dev/null
-	verilator_coverage --filter-type 'line|branch' --write $(TB_COVERAGE_DIR)/merged.dat \
-		--write-info $(TB_COVERAGE_DIR)/merged.info \
-		$(BUILD)/tb/cov/coverage/*.dat $(BUILD)/tb_lite/cov/coverage/*.dat
-	awk -f $(TB_DIR)/coverage_summary.awk $(TB_COVERAGE_DIR)/merged.info > $(TB_COVERAGE_DIR)/summary.txt
-	@cat $(TB_COVERAGE_DIR)/summary.txt
+$(TB_BUILD)/coverage/ci.done: $(TB_BIN)
+	-@$(MAKE) --no-print-directory test-top-full > /dev/null; tail -n 2 $(TB_BUILD)/ci.log
+	@test -f $@ || { echo "full run left no coverage data, see $(TB_BUILD)/ci.log"; exit 1; }
+
+$(TB_LITE_BUILD)/coverage/ci.done: $(TB_LITE_BIN)
+	-@$(MAKE) --no-print-directory test-top-lite > /dev/null; tail -n 2 $(TB_LITE_BUILD)/ci.log
+	@test -f $@ || { echo "lite run left no coverage data, see $(TB_LITE_BUILD)/ci.log"; exit 1; }
 
 test-top-long: $(TB_BIN)
 	$(TB_BIN) --long $(TB_RUN_FLAGS) --scale $(TB_SCALE)

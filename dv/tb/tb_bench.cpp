@@ -76,7 +76,9 @@ Bench::~Bench() {
               seconds > 0 ? cycle_ / seconds : 0.0);
 #if VM_COVERAGE
   if (!options.coverage_dir.empty()) {
-    const std::string path = options.coverage_dir + "/" + result.test() + ".dat";
+    // A test may build several benches, so each gets a file of its own
+    static int serial = 0;
+    const std::string path = options.coverage_dir + "/" + result.test() + "." + std::to_string(serial++) + ".dat";
     context_->coveragep()->write(path.c_str());
   }
 #endif

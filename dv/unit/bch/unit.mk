@@ -23,29 +23,42 @@ BCH_TB_DEPS := $(BCH_TB_CPP) $(BCH_UNIT_DIR)/bch_reference.h $(BCH_UNIT_DIR)/uni
 BCH_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert \
 	--x-assign unique --x-initial unique \
 	-CFLAGS -O2 -CFLAGS -I$(abspath $(BCH_UNIT_DIR)) \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" $(COVER_FLAGS)
 
 BCH_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(BCH_SEED) +seed=$(BCH_SEED)
 
 BCH_FULL_BIN := $(BCH_BUILD_DIR)/full/Vdsn_bch_decoder
 BCH_FORMAL_BIN := $(BCH_BUILD_DIR)/formal/Vdsn_bch_decoder_formal_tb
+BCH_COVERAGE_DATA := $(BCH_BUILD_DIR)/coverage/full.dat $(BCH_BUILD_DIR)/coverage/formal.dat
 
 .PHONY: test-bch bch-tables-check
 
 bch-tables-check:
 	$(BCH_PYTHON) rtl/gen/gen_gf_tables.py --check
 
-$(BCH_FULL_BIN): $(BCH_RTL) $(BCH_TB_DEPS)
+$(BCH_FULL_BIN): $(BCH_RTL) $(BCH_TB_DEPS) $(COVER_VLT)
 	mkdir -p $(BCH_BUILD_DIR)/full
 	$(BCH_VERILATOR) $(BCH_VERILATOR_FLAGS) --Mdir $(BCH_BUILD_DIR)/full \
 		--top-module dsn_bch_decoder $(BCH_RTL) $(abspath $(BCH_TB_CPP))
 
-$(BCH_FORMAL_BIN): $(BCH_RTL) $(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(BCH_TB_DEPS)
+$(BCH_FORMAL_BIN): $(BCH_RTL) $(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(BCH_TB_DEPS) $(COVER_VLT)
 	mkdir -p $(BCH_BUILD_DIR)/formal
 	$(BCH_VERILATOR) $(BCH_VERILATOR_FLAGS) -CFLAGS -DBCH_FORMAL --Mdir $(BCH_BUILD_DIR)/formal \
 		--top-module dsn_bch_decoder_formal_tb $(BCH_RTL) \
 		$(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(abspath $(BCH_TB_CPP))
 
 test-bch: bch-tables-check $(BCH_FULL_BIN) $(BCH_FORMAL_BIN)
-	$(BCH_FULL_BIN) $(BCH_RUN_FLAGS)
-	$(BCH_FORMAL_BIN) $(BCH_RUN_FLAGS)
+	mkdir -p $(BCH_BUILD_DIR)/coverage
+	$(BCH_FULL_BIN) $(BCH_RUN_FLAGS) +coverage_file=$(BCH_BUILD_DIR)/coverage/full.dat
+	$(BCH_FORMAL_BIN) $(BCH_RUN_FLAGS) +coverage_file=$(BCH_BUILD_DIR)/coverage/formal.dat
+
+# Coverage data, from the runs of test-bch or made here when older than the bench
+$(BCH_BUILD_DIR)/coverage/full.dat: $(BCH_FULL_BIN)
+	mkdir -p $(dir $@)
+	-$(BCH_FULL_BIN) $(BCH_RUN_FLAGS) +coverage_file=$@ > $(BCH_BUILD_DIR)/coverage/full.log
+	@tail -n 1 $(BCH_BUILD_DIR)/coverage/full.log; test -f $@
+
+$(BCH_BUILD_DIR)/coverage/formal.dat: $(BCH_FORMAL_BIN)
+	mkdir -p $(dir $@)
+	-$(BCH_FORMAL_BIN) $(BCH_RUN_FLAGS) +coverage_file=$@ > $(BCH_BUILD_DIR)/coverage/formal.log
+	@tail -n 1 $(BCH_BUILD_DIR)/coverage/formal.log; test -f $@

@@ -16,6 +16,9 @@
 #include "Vdsn_sc_decode_core___024root.h"
 #include "core_store_access.h"
 #include "dsn_model.h"
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 namespace {
 
@@ -140,6 +143,16 @@ class CoreBench {
         window_(std::make_unique<StaircaseWindow>(code_, window_config(cfg))),
         rng_(cfg.seed),
         dut_(std::make_unique<Vdsn_sc_decode_core>(&context_)) {}
+
+  // Coverage of each case goes to its own file in +coverage_dir=
+  ~CoreBench() {
+#if VM_COVERAGE
+    static int index = 0;
+    const std::string arg = Verilated::commandArgsPlusMatch("coverage_dir=");
+    if (!arg.empty())
+      context_.coveragep()->write((arg.substr(arg.find('=') + 1) + "/case" + std::to_string(index++) + ".dat").c_str());
+#endif
+  }
 
   CaseResult run();
 

@@ -35,7 +35,7 @@ CORE_TB_CPP := $(CORE_UNIT_DIR)/core_tb.cpp $(CORE_MODEL_CPP)
 CORE_TB_DEPS := $(CORE_TB_CPP) $(CORE_UNIT_DIR)/core_store_access.h dv/model/dsn_model.h \
 	$(CORE_UNIT_DIR)/unit.mk
 
-CORE_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert \
+CORE_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert $(COVER_FLAGS) \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O2 -CFLAGS -std=c++17 \
@@ -45,16 +45,30 @@ CORE_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert \
 CORE_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+5
 
 CORE_BIN := $(CORE_BUILD_DIR)/Vdsn_sc_decode_core
+CORE_COVER_SV := $(COVER_DIR)/dsn_sched_issue_cover.sv $(COVER_DIR)/dsn_sched_veto_cover.sv
+CORE_COVERAGE_DATA := $(CORE_BUILD_DIR)/coverage/ci.done
 
 .PHONY: test-core lint-core
 
-$(CORE_BIN): $(CORE_RTL) $(CORE_TB_DEPS)
+$(CORE_BIN): $(CORE_RTL) $(CORE_TB_DEPS) $(CORE_COVER_SV) $(COVER_VLT)
 	mkdir -p $(CORE_BUILD_DIR)
 	$(CORE_VERILATOR) $(CORE_VERILATOR_FLAGS) --Mdir $(CORE_BUILD_DIR) \
-		--top-module dsn_sc_decode_core $(CORE_RTL) $(abspath $(CORE_TB_CPP))
+		--top-module dsn_sc_decode_core $(CORE_RTL) $(CORE_COVER_SV) $(abspath $(CORE_TB_CPP))
+
+# One coverage file a case, and a stamp once the run has closed
+core_run = rm -rf $(CORE_BUILD_DIR)/coverage; mkdir -p $(CORE_BUILD_DIR)/coverage; \
+	$(CORE_BIN) $(CORE_RUN_FLAGS) +coverage_dir=$(CORE_BUILD_DIR)/coverage | tee $(CORE_BUILD_DIR)/core.log; \
+	status=$${PIPESTATUS[0]}; \
+	if grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' $(CORE_BUILD_DIR)/core.log; then touch $(CORE_COVERAGE_DATA); fi; \
+	exit $$status
 
 test-core: $(CORE_BIN)
-	$(CORE_BIN) $(CORE_RUN_FLAGS)
+	@$(core_run)
+
+# Coverage data, from the run of test-core or made here when older than the bench
+$(CORE_COVERAGE_DATA): $(CORE_BIN)
+	-@$(core_run) > /dev/null
+	@tail -n 1 $(CORE_BUILD_DIR)/core.log; test -f $@
 
 lint-core:
 	$(VERILATOR) --lint-only -Wall --top-module dsn_sc_decode_core rtl/lint.vlt $(CORE_RTL)

@@ -15,6 +15,9 @@
 
 #include "Vrs_unit_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -662,6 +665,11 @@ int main(int argc, char** argv) {
   test_decoder(bench, vectors, run, rng);
 
   bench.top->final();
+#if VM_COVERAGE
+  const std::string coverage_arg = Verilated::commandArgsPlusMatch("coverage_file=");
+  bench.context->coveragep()->write(
+      coverage_arg.empty() ? "coverage.dat" : coverage_arg.substr(coverage_arg.find('=') + 1).c_str());
+#endif
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -25,9 +25,19 @@ RS_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 RS_VECTORS := $(RS_BUILD_DIR)/vectors-$(RS_SEED)-$(RS_FRAMES).txt
 
-test-rs: $(RS_BUILD_DIR)/obj/Vrs_unit_top $(RS_VECTORS)
-	$(RS_BUILD_DIR)/obj/Vrs_unit_top +vectors=$(RS_VECTORS) +seed=$(RS_SEED) \
-		+verilator+seed+$(RS_SEED) +verilator+rand+reset+2
+RS_BIN := $(RS_BUILD_DIR)/obj/Vrs_unit_top
+RS_RUN_FLAGS = +vectors=$(RS_VECTORS) +seed=$(RS_SEED) +verilator+seed+$(RS_SEED) +verilator+rand+reset+2
+RS_COVERAGE_DATA := $(RS_BUILD_DIR)/coverage/rs.dat
+
+test-rs: $(RS_BIN) $(RS_VECTORS)
+	mkdir -p $(RS_BUILD_DIR)/coverage
+	$(RS_BIN) $(RS_RUN_FLAGS) +coverage_file=$(RS_COVERAGE_DATA)
+
+# Coverage data, from the run of test-rs or made here when older than the bench
+$(RS_COVERAGE_DATA): $(RS_BIN) $(RS_VECTORS)
+	mkdir -p $(dir $@)
+	-$(RS_BIN) $(RS_RUN_FLAGS) +coverage_file=$@ > $(RS_BUILD_DIR)/coverage/rs.log
+	@tail -n 1 $(RS_BUILD_DIR)/coverage/rs.log; test -f $@
 
 # One thread for the field library's compiled kernels, to stay within two jobs
 $(RS_VECTORS): dv/unit/rs/gen_rs_vectors.py
@@ -37,8 +47,8 @@ $(RS_VECTORS): dv/unit/rs/gen_rs_vectors.py
 	mv $@.tmp $@
 
 # Loops stay rolled because the unrolled constant multipliers take minutes to compile
-$(RS_BUILD_DIR)/obj/Vrs_unit_top: $(RS_RTL) $(RS_TB) $(RS_HARNESS)
+$(RS_BIN): $(RS_RTL) $(RS_TB) $(RS_HARNESS) $(COVER_VLT)
 	mkdir -p $(RS_BUILD_DIR)
 	$(VERILATOR) --cc --exe --build -j 1 --assert --x-assign unique --x-initial unique \
-		-Wno-fatal --unroll-count 4 --unroll-stmts 100 --top-module rs_unit_top -Mdir $(RS_BUILD_DIR)/obj \
+		$(COVER_FLAGS) -Wno-fatal --unroll-count 4 --unroll-stmts 100 --top-module rs_unit_top -Mdir $(RS_BUILD_DIR)/obj \
 		-MAKEFLAGS "$(RS_OPT)" $(RS_RTL) $(RS_TB) $(abspath $(RS_HARNESS))
