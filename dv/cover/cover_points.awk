@@ -44,7 +44,7 @@ END {
       printf "%-56s %s\n", key, "MISSING from the data"
       missing++
     } else {
-      printf "%-56s %12d%s\n", key, hits[key], hits[key] > 0 ? "" : "  NOT HIT"
+      printf "%-56s %12d%s\n", key, hits[key], (hits[key] > 0 ? "" : "  NOT HIT")
       if (hits[key] == 0) missing++
     }
   }

@@ -135,6 +135,9 @@ struct CaseResult {
   dsn::PeriodStats totals;
 };
 
+// Folder for the coverage data of each case, from +coverage_dir=
+std::string coverage_dir;
+
 class CoreBench {
  public:
   explicit CoreBench(const CaseConfig& cfg)
@@ -148,9 +151,8 @@ class CoreBench {
   ~CoreBench() {
 #if VM_COVERAGE
     static int index = 0;
-    const std::string arg = Verilated::commandArgsPlusMatch("coverage_dir=");
-    if (!arg.empty())
-      context_.coveragep()->write((arg.substr(arg.find('=') + 1) + "/case" + std::to_string(index++) + ".dat").c_str());
+    if (!coverage_dir.empty())
+      context_.coveragep()->write((coverage_dir + "/case" + std::to_string(index++) + ".dat").c_str());
 #endif
   }
 
@@ -854,6 +856,8 @@ std::vector<int> miscorrecting_row(dsn::Xoshiro256& rng) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  const std::string coverage_arg = Verilated::commandArgsPlusMatch("coverage_dir=");
+  if (!coverage_arg.empty()) coverage_dir = coverage_arg.substr(coverage_arg.find('=') + 1);
   std::vector<CaseConfig> cases;
 
   {
