@@ -27,11 +27,14 @@ TB_INCLUDES := -I$(abspath $(TB_DIR)) -I$(abspath dv/model) -I$(abspath include)
 TB_VERILATOR_FLAGS := --cc --exe --assert \
 	--x-assign unique --x-initial unique -Wno-fatal \
 	--top-module dsn_fec -o Vdsn_fec \
-	-CFLAGS "-O2 -std=c++17 $(TB_INCLUDES)"
+	-CFLAGS "-std=c++17 $(TB_INCLUDES)"
 
 TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 ifeq ($(TB_COVERAGE),1)
+# Code that runs once at start-up is compiled without optimization, because gcc takes
+# many minutes over the coverage tables at -O1. The testbench sources take OPT_FAST.
+TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 TB_VERILATOR_FLAGS += $(COVER_FLAGS)
 TB_COVER_SV := $(COVER_SV)
 TB_COVER_DEPS := $(COVER_SV) $(COVER_VLT)
