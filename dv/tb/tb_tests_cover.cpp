@@ -1,10 +1,142 @@
 // Top-level tests: cover-point tests
+#include <cstdio>
+
 #include "tb_test_util.h"
 
 namespace tb {
 
+namespace {
+
+// A latency longer than the 2,560-word window at one word a cycle, so every word is
+// overwritten before its departure time and leaves early, flagged unprotected
+void test_early_departure(Result& r, const RunOptions& o) {
+  Bench b(r, o, 60 * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_LATENCY, 4000);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_EARLY_MASK);
+  b.read_build();
+  r.check(b.latency == 4000, "L in use %u, 4000 written", b.latency);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(1e-4);
+  b.check_latency_rule = false;
+  b.start_rx_model(b.rx_config());
+
+  run_frames(b, frames_scaled(o, 20));
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  r.check(irq & DSN_IRQ_EARLY_MASK, "IRQ_STATUS 0x%03x without the early-departure bit", irq);
+  r.check(b.irq, "irq_o low with early departures enabled");
+  finish_loop(r, b, false);
+  const uint32_t early = b.read(DSN_REG_EARLY_DEP);
+  r.note("EARLY_DEP %u, model %llu; %llu words flagged unprotected", early,
+         static_cast<unsigned long long>(b.model->counters().early_departures),
+         static_cast<unsigned long long>(b.rx.flagged(1)));
+  r.check(b.model->counters().early_departures > 0, "the model saw no early departure");
+  r.check(b.rx.flagged(1) > 0, "no word flagged unprotected");
+}
+
+// Signal degrade raised at BER 1e-3 against a low threshold, and cleared at BER 0
+void test_signal_degrade(Result& r, const RunOptions& o) {
+  const uint32_t threshold = 40;
+  const int frames = 3;
+  Bench b(r, o, 80 * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_SD_THRESHOLD, threshold);
+  b.write(DSN_REG_SD_FRAMES, frames);
+  b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_SD_MASK);
+  b.read_build();
+  dsn::RxConfig config = b.rx_config();
+  config.sd_threshold = threshold;
+  config.sd_frames = frames;
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(1e-3);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(1e-3));
+
+  run_frames(b, 24);
+  uint32_t status = b.read(DSN_REG_STATUS);
+  r.check(b.model->status().signal_degrade, "model has no signal degrade at BER 1e-3 and threshold %u", threshold);
+  r.check(status & DSN_STATUS_SD_MASK, "STATUS 0x%02x without signal degrade at BER 1e-3", status);
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  r.check(irq & DSN_IRQ_SD_MASK, "IRQ_STATUS 0x%03x without the signal-degrade bit", irq);
+  r.check(b.irq, "irq_o low with signal degrade enabled");
+
+  b.line.set_ber(0);
+  run_frames(b, 24);
+  status = b.read(DSN_REG_STATUS);
+  r.check(!b.model->status().signal_degrade, "model still in signal degrade at BER 0");
+  r.check(!(status & DSN_STATUS_SD_MASK), "STATUS 0x%02x still in signal degrade at BER 0", status);
+  finish_loop(r, b, false);
+}
+
+// Transmit mode writes in the last, a middle and the first frame of a multiframe, one
+// multiframe apart, so each is announced while the one before is applied. Every frame is
+// checked against the transmit model.
+void test_tx_mode_positions(Result& r, const RunOptions& o) {
+  Bench b(r, o, 8 * kMultiframe);
+  b.feed_rx_line = false;
+  Setup s;
+  s.model = false;
+  start(b, s);
+  require_rs(b);
+  const uint64_t frames_before = b.tx.frames();
+  write_mode_at(b, dsn::kMfFrames - 1, 1);
+  write_mode_at(b, dsn::kMfFrames / 2, 0);
+  write_mode_at(b, 0, 1);
+  run_frames(b, 2 * dsn::kMfFrames + 4);
+  const uint32_t mode = b.read(DSN_REG_TX_MODE);
+  r.check(mode == 0x301, "TX_MODE 0x%03x two multiframes after the last write, 0x301 expected", mode);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check(status & DSN_STATUS_TX_RS_MASK, "STATUS 0x%02x not in RS mode on transmit", status);
+  r.check(b.tx.frames() >= frames_before + 3 * dsn::kMfFrames, "only %llu frames checked",
+          static_cast<unsigned long long>(b.tx.frames() - frames_before));
+  r.note("tx: %llu frames bit-exact", static_cast<unsigned long long>(b.tx.frames()));
+}
+
+// Eight passes with no crossing veto at BER 1e-2 ask for more decode cycles than a period
+// has, so the sequence is abandoned at T_ISSUE. The design may differ from the model in an
+// overrun period, so client words are held to the latency rule only.
+void test_overrun(Result& r, const RunOptions& o) {
+  Bench b(r, o, 60 * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_DEC_CFG, 0x08);
+  b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_OVERRUN_MASK);
+  b.read_build();
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(1e-2);
+  b.rule.set_delay(b.latency + b.d_rx);
+
+  run_frames(b, frames_scaled(o, 24));
+  const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  r.note("OVERRUNS %u, IRQ_STATUS 0x%03x", overruns, irq);
+  r.check(overruns > 0, "no overrun with eight passes at BER 1e-2");
+  r.check(irq & DSN_IRQ_OVERRUN_MASK, "IRQ_STATUS 0x%03x without the overrun bit", irq);
+  r.check(b.irq, "irq_o low with overruns enabled");
+  b.drain();
+  r.check(b.rule.latency_checked() > 10 * dsn::kPayloadWords, "latency rule checked only %llu words",
+          static_cast<unsigned long long>(b.rule.latency_checked()));
+  r.check(b.rule.latency_errors() == 0, "%llu words off the latency rule",
+          static_cast<unsigned long long>(b.rule.latency_errors()));
+}
+
+}  // namespace
+
 const std::vector<TestCase>& cover_test_cases() {
-  static const std::vector<TestCase> cases = {};
+  static const std::vector<TestCase> cases = {
+      {"early_departure", test_early_departure, Set::kCi},
+      {"signal_degrade", test_signal_degrade, Set::kCi},
+      {"tx_mode_positions", test_tx_mode_positions, Set::kCi},
+      {"overrun", test_overrun, Set::kCi},
+  };
   return cases;
 }
 
