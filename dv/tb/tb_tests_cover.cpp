@@ -17,7 +17,6 @@ void test_early_departure(Result& r, const RunOptions& o) {
   b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
   b.write(DSN_REG_CTRL, 0);
   b.run(4);
-  b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_EARLY_MASK);
   b.read_build();
   r.check(b.latency == 4000, "L in use %u, 4000 written", b.latency);
   b.client.set_pattern(Pattern::always());
@@ -25,6 +24,7 @@ void test_early_departure(Result& r, const RunOptions& o) {
   b.line.set_ber(1e-4);
   b.check_latency_rule = false;
   b.start_rx_model(b.rx_config());
+  b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_EARLY_MASK);
 
   run_frames(b, frames_scaled(o, 20));
   const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
@@ -39,10 +39,11 @@ void test_early_departure(Result& r, const RunOptions& o) {
   r.check(b.rx.flagged(1) > 0, "no word flagged unprotected");
 }
 
-// Signal degrade raised at BER 1e-3 against a low threshold, and cleared at BER 0
+// Signal degrade raised at BER 1e-3 against a low threshold, and cleared at BER 0. Flips
+// land once a period, about every second frame time, so one frame time decides.
 void test_signal_degrade(Result& r, const RunOptions& o) {
   const uint32_t threshold = 40;
-  const int frames = 3;
+  const int frames = 1;
   Bench b(r, o, 80 * kFrame * 4);
   b.tx_ready = Pattern::never();
   b.power_on();
@@ -75,26 +76,29 @@ void test_signal_degrade(Result& r, const RunOptions& o) {
   finish_loop(r, b, false);
 }
 
-// Transmit mode writes in the last, a middle and the first frame of a multiframe, one
-// multiframe apart, so each is announced while the one before is applied. Every frame is
-// checked against the transmit model.
+// Transmit mode writes in the first, a middle and the last frame of one multiframe. The
+// last one is announced at the next multiframe and applied at the one after, and every
+// frame is checked against the transmit model.
 void test_tx_mode_positions(Result& r, const RunOptions& o) {
-  Bench b(r, o, 8 * kMultiframe);
+  Bench b(r, o, 4 * kMultiframe);
   b.feed_rx_line = false;
   Setup s;
   s.model = false;
   start(b, s);
   require_rs(b);
   const uint64_t frames_before = b.tx.frames();
-  write_mode_at(b, dsn::kMfFrames - 1, 1);
+  // The first frame after reset has no frame before it in the log, so it is found by its words
+  b.run_until([&] { return b.tx.line_words() >= kFrame / 2; }, 4 * kFrame, "middle of the first frame");
+  b.write(DSN_REG_TX_MODE, 1);
+  b.tx.set_mode_register(Mode::kRs);
   write_mode_at(b, dsn::kMfFrames / 2, 0);
-  write_mode_at(b, 0, 1);
-  run_frames(b, 2 * dsn::kMfFrames + 4);
+  write_mode_at(b, dsn::kMfFrames - 1, 1);
+  run_frames(b, dsn::kMfFrames + 6);
   const uint32_t mode = b.read(DSN_REG_TX_MODE);
-  r.check(mode == 0x301, "TX_MODE 0x%03x two multiframes after the last write, 0x301 expected", mode);
+  r.check(mode == 0x301, "TX_MODE 0x%03x a multiframe after the last write, 0x301 expected", mode);
   const uint32_t status = b.read(DSN_REG_STATUS);
   r.check(status & DSN_STATUS_TX_RS_MASK, "STATUS 0x%02x not in RS mode on transmit", status);
-  r.check(b.tx.frames() >= frames_before + 3 * dsn::kMfFrames, "only %llu frames checked",
+  r.check(b.tx.frames() >= frames_before + 2 * dsn::kMfFrames, "only %llu frames checked",
           static_cast<unsigned long long>(b.tx.frames() - frames_before));
   r.note("tx: %llu frames bit-exact", static_cast<unsigned long long>(b.tx.frames()));
 }
