@@ -76,6 +76,32 @@ void test_signal_degrade(Result& r, const RunOptions& o) {
   finish_loop(r, b, false);
 }
 
+// The client stops after a burst, so the FIFO drains to empty and the frames after it carry
+// fill. Every frame is checked against the transmit model.
+void test_tx_client_stop(Result& r, const RunOptions& o) {
+  Bench b(r, o, 40 * kFrame * 6);
+  b.feed_rx_line = false;
+  Setup s;
+  s.model = false;
+  start(b, s);
+  run_frames(b, 3);
+  b.client.set_pattern(Pattern::never());
+  run_frames(b, 4);
+  const uint64_t fill_before = b.tx.fill_words();
+  run_frames(b, 2);
+  r.check(b.tx.fill_words() >= fill_before + 2 * dsn::kPayloadWords, "frames after the stop carry %llu fill words",
+          static_cast<unsigned long long>(b.tx.fill_words() - fill_before));
+  b.client.set_pattern(Pattern::always());
+  run_frames(b, 3);
+  stop_tx_at_frame_boundary(b);
+  b.run(32);
+  const uint32_t fill = b.read(DSN_REG_TX_FILL);
+  r.check(fill == b.tx.fill_words(), "TX_FILL reads %u, fill words on the line %llu", fill,
+          static_cast<unsigned long long>(b.tx.fill_words()));
+  r.note("tx: %llu frames, %llu payload words, %llu fill words", static_cast<unsigned long long>(b.tx.frames()),
+         static_cast<unsigned long long>(b.tx.payload_words()), static_cast<unsigned long long>(b.tx.fill_words()));
+}
+
 // Transmit mode writes in the first, a middle and the last frame of one multiframe. The
 // last one is announced at the next multiframe and applied at the one after, and every
 // frame is checked against the transmit model.
@@ -144,6 +170,7 @@ const std::vector<TestCase>& cover_test_cases() {
   static const std::vector<TestCase> cases = {
       {"early_departure", test_early_departure, Set::kCi},
       {"signal_degrade", test_signal_degrade, Set::kCi},
+      {"tx_client_stop", test_tx_client_stop, Set::kCi},
       {"tx_mode_positions", test_tx_mode_positions, Set::kCi},
       {"overrun", test_overrun, Set::kExtra},
   };
