@@ -124,3 +124,197 @@ Budgets
      - 2,560 words, 20 fakeram7_256x256 macros
    * - Syndrome store
      - 5 × 510 × 32 bits in flops
+
+Test plan
+---------
+
+The design is checked at two levels. The unit benches take the hardest units
+alone: the component decoder against an independent decoder
+(``dv/unit/bch``), the RS codec against vectors from the galois and reedsolo
+packages (``dv/unit/rs``) and the decode core against the window model
+(``dv/unit/core``). The top-level harness (``dv/tb``) drives the DSP, client
+and APB ports of both builds and compares every transmit word and every
+client word with the reference model in ``dv/model``. ``make test`` runs the
+unit benches and the CI set of top-level tests on the full and the lite
+build.
+
+Coverage
+~~~~~~~~
+
+The unit benches and the top-level binaries of ``make test`` are built with
+Verilator's line, branch and user coverage, so the CI run leaves coverage
+data behind. ``make coverage`` merges those data, runs only a bench whose data
+are older than its binary, and fails when fewer than 90% of the RTL's lines
+or of its branches are hit over all runs, or when a cover point below has no
+hit. The figures are Verilator's own (``verilator_coverage --write-info``);
+the tables by file are left in ``build/coverage``.
+
+Exclusions are made in one place, ``dv/cover/coverage.vlt``, with their
+reasons. They are the simulation models of the SRAM macros in
+``rtl/macros``, the generated constant tables (``dsn_gf_tables_pkg``,
+``dsn_sc_tables_pkg`` and ``dsn_rs_tables_pkg``), and the assertion-only code
+between ```ifndef SYNTHESIS`` and its ```endif``, whose line ranges the build
+writes from the RTL. A line that no test reaches gets a test, not an
+exclusion, unless it cannot be reached.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points are SVA ``cover property`` statements in ``dv/cover``, bound to
+the RTL modules by name, so no RTL file carries them. Each must be hit at
+least once over the merged data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Hit by
+   * - ``c_rst_n_traffic``
+     - rst_n asserted while both directions carry traffic
+     - ``reset_rst_n_traffic``
+   * - ``c_tx_reset_traffic``
+     - CTRL.TX_RESET taking hold under transmit traffic
+     - ``mf_jump``, ``regs_first_access``, ``reset_tx_traffic``
+   * - ``c_rx_reset_traffic``
+     - CTRL.RX_RESET taking hold under receive traffic
+     - ``reset_rx_traffic``
+   * - ``c_apb_read_error``
+     - A read outside the map answered with pslverr_o
+     - ``regs_pslverr``
+   * - ``c_apb_write_error``
+     - A write outside the map answered with pslverr_o
+     - ``regs_pslverr``
+   * - ``c_early_departure``
+     - A word leaves the window early
+     - ``early_departure``
+   * - ``c_overrun``
+     - A period's sequence abandoned (event to the monitor)
+     - none
+   * - ``c_underrun_fill``
+     - A fill word placed after the client has sent data
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
+   * - ``c_irq_oof``
+     - Interrupt cause 0, OOF entered
+     - ``oof_lof_relock``, ``reset_tx_traffic``
+   * - ``c_irq_lof``
+     - Interrupt cause 1, LOF raised
+     - ``oof_lof_relock``
+   * - ``c_irq_mf_lost``
+     - Interrupt cause 2, multiframe lock lost
+     - ``mf_jump``, ``oof_lof_relock``, ``reset_tx_traffic``
+   * - ``c_irq_uncorrectable``
+     - Interrupt cause 3, row or codeword uncorrectable
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
+   * - ``c_irq_signal_degrade``
+     - Interrupt cause 4, signal degrade raised
+     - ``signal_degrade``
+   * - ``c_irq_overrun``
+     - Interrupt cause 5, overrun
+     - none
+   * - ``c_irq_early_departure``
+     - Interrupt cause 6, early departure
+     - ``early_departure``
+   * - ``c_irq_tx_fill``
+     - Interrupt cause 7, transmit fill word
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
+   * - ``c_irq_rx_mode``
+     - Interrupt cause 8, receive mode changed
+     - ``rs_8_errors``
+   * - ``c_irq_clear_meets_cause``
+     - A write-one-to-clear in the cycle its cause sets the bit
+     - ``regs_irq_w1c``
+   * - ``c_oof``
+     - Out of frame after five bad alignment words
+     - ``oof_lof_relock``, ``reset_tx_traffic``
+   * - ``c_lof``
+     - LOF raised after 16 frame times out of frame
+     - ``oof_lof_relock``
+   * - ``c_lof_cleared``
+     - LOF cleared after 16 frames in frame
+     - ``burst_1000``, ``burst_1000_parity``, ``clock_gating_1e-4``
+   * - ``c_relock_same``
+     - In frame again at the old position
+     - ``oof_lof_relock``
+   * - ``c_relock_new``
+     - In frame again at a new position
+     - ``reset_tx_traffic``
+   * - ``c_mf_jump``
+     - An MFAS that does not follow the last one while locked
+     - ``fas_errors_operating_point``, ``loop_ber4.5e-3_full``, ``loop_ber4.5e-3_gapped``
+   * - ``c_mf_lost``
+     - Multiframe lock lost
+     - ``mf_jump``, ``oof_lof_relock``, ``reset_tx_traffic``
+   * - ``c_rx_mode_change``
+     - Receive mode changed
+     - ``rs_8_errors``
+   * - ``c_group_skip_zero``
+     - A set loaded with zero groups left out
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``, core bench
+   * - ``c_group_skip_failed``
+     - A counted set loaded with failed groups left out
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``, core bench
+   * - ``c_early_stop``
+     - Sequence ended at a pass start with every live set zero
+     - ``burst_1000``, ``burst_1000_parity``, ``clock_gating_1e-4``, core bench
+   * - ``c_quiet_period``
+     - Nothing to decode at the first pass start
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``, core bench
+   * - ``c_group_budget_reached``
+     - G_MAX groups counted, sequence ended
+     - ``fas_errors_operating_point``, ``loop_ber4.5e-3_full``, ``loop_ber4.5e-3_gapped``, core bench
+   * - ``c_overrun_issue_end``
+     - Issue stopped at T_ISSUE with groups left
+     - core bench
+   * - ``c_overrun_period_start``
+     - Sequence still running at the next period start
+     - none
+   * - ``c_veto_block_column``
+     - Flip into a block that may not change, column side
+     - ``align_offsets``, ``burst_1000``, ``clock_gating_1e-4``, core bench
+   * - ``c_veto_block_row``
+     - Flip into a block that may not change, row side
+     - none
+   * - ``c_veto_crossing_prev``
+     - Crossing veto into set j-1
+     - ``fas_errors_operating_point``, ``loop_ber4.5e-3_full``, ``loop_ber4.5e-3_gapped``, core bench
+   * - ``c_veto_crossing_next``
+     - Crossing veto into set j+1
+     - ``fas_errors_operating_point``, ``loop_ber4.5e-3_full``, ``loop_ber4.5e-3_gapped``, core bench
+   * - ``c_veto_check_bits``
+     - Miscorrection caught by the two extra check bits
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``, core bench
+   * - ``c_fifo_full``
+     - Client FIFO full
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
+   * - ``c_fifo_full_refused``
+     - Client word refused with the FIFO full
+     - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
+   * - ``c_fifo_empty``
+     - Client FIFO drained empty
+     - ``tx_client_stop``
+   * - ``c_mode_switch_first_frame``
+     - TX_MODE written in the first frame of a multiframe
+     - ``regs_read_write``, ``tx_mode_positions``
+   * - ``c_mode_switch_middle``
+     - TX_MODE written in a middle frame
+     - ``tx_mode_positions``
+   * - ``c_mode_switch_last_frame``
+     - TX_MODE written in the last frame
+     - ``tx_mode_positions``
+   * - ``c_mode_announced``
+     - New transmit mode announced at a multiframe start
+     - ``tx_mode_positions``
+   * - ``c_mode_applied``
+     - Announced transmit mode applied at a multiframe start
+     - ``tx_mode_positions``
+
+``make coverage`` measured 93.9% of lines and 98.6% of branches over all runs
+(full build 93.6% and 95.4%, lite build 94.4% and 95.8%, unit benches 99.8%
+and 100%), with 42 of the 46 cover points hit. ``c_overrun``,
+``c_irq_overrun`` and ``c_overrun_period_start`` are not hit at the top
+level. The core bench reaches an overrun only by holding the window memory's
+flip ready low, which the memory never does in the design, and the
+``overrun`` probe (eight passes at BER 7e-3, not in CI) brought none.
+``c_veto_block_row`` was hit by no test. ``make coverage`` fails on these four
+points until a test reaches them.
