@@ -16,6 +16,9 @@
 #include "Vdsn_sc_decode_core___024root.h"
 #include "core_store_access.h"
 #include "dsn_model.h"
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 namespace {
 
@@ -145,6 +148,9 @@ struct CaseResult {
   dsn::PeriodStats totals;
 };
 
+// Folder for the coverage data of each case, from +coverage_dir=
+std::string coverage_dir;
+
 class CoreBench {
  public:
   explicit CoreBench(const CaseConfig& cfg)
@@ -153,6 +159,15 @@ class CoreBench {
         window_(std::make_unique<StaircaseWindow>(code_, window_config(cfg))),
         rng_(cfg.seed),
         dut_(std::make_unique<Vdsn_sc_decode_core>(&context_)) {}
+
+  // Coverage of each case goes to its own file in +coverage_dir=
+  ~CoreBench() {
+#if VM_COVERAGE
+    static int index = 0;
+    if (!coverage_dir.empty())
+      context_.coveragep()->write((coverage_dir + "/case" + std::to_string(index++) + ".dat").c_str());
+#endif
+  }
 
   CaseResult run();
 
@@ -878,6 +893,8 @@ std::vector<int> miscorrecting_row(dsn::Xoshiro256& rng) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  const std::string coverage_arg = Verilated::commandArgsPlusMatch("coverage_dir=");
+  if (!coverage_arg.empty()) coverage_dir = coverage_arg.substr(coverage_arg.find('=') + 1);
   std::vector<CaseConfig> cases;
 
   {
