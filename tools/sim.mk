@@ -7,12 +7,15 @@ SIM_TB_DIR    ?= $(BUILD)/sim_tb/$(SIM_TB_CONFIG)
 SIM_TB_BIN     = $(SIM_TB_DIR)/Vdsn_fec
 SIM_TB_FLAGS   = $(if $(filter lite,$(SIM_TB_CONFIG)),+define+DSN_LITE -CFLAGS -DDSN_LITE -f $(RTL_LITE_F),-f $(RTL_F))
 
+# The simulator counts no coverage, so its build leaves out the coverage options
+SIM_TB_VERILATOR_FLAGS = $(filter-out $(COVER_FLAGS),$(TB_VERILATOR_FLAGS))
+
 .PHONY: tb-build-sim test-top-sim
 
 tb-build-sim:
 	rm -rf $(SIM_TB_DIR)
 	mkdir -p $(SIM_TB_DIR)
-	$(POPPY) verilate $(TB_VERILATOR_FLAGS) --Mdir $(SIM_TB_DIR) $(SIM_TB_FLAGS) \
+	$(POPPY) verilate $(SIM_TB_VERILATOR_FLAGS) --Mdir $(SIM_TB_DIR) $(TB_VLT) $(SIM_TB_FLAGS) \
 		$(abspath $(TB_CPP) $(TB_MODEL_CPP))
 	$(MAKE) -C $(SIM_TB_DIR) -f Vdsn_fec.mk -j$(JOBS) $(if $(SIM_OBJCACHE),OBJCACHE=$(SIM_OBJCACHE)) Vdsn_fec
 
