@@ -54,7 +54,8 @@ test:
 # Line, branch and cover-point coverage of the CI runs, unit and top level. The benches
 # are built with coverage, so the data that make test left are merged as they are, and
 # only a run older than its bench is made again. Fails below COVERAGE_LIMIT percent of
-# the RTL's lines or branches over all runs, or on a cover point with no hits.
+# the RTL's lines or branches over all runs, or on a cover point with no hits that is not
+# listed in dv/cover/known_gaps.txt.
 COVERAGE_LIMIT := 90
 COVERAGE_DIR   := $(BUILD)/coverage
 COVERAGE_BINS   = $(BCH_FULL_BIN) $(BCH_FORMAL_BIN) $(RS_BIN) $(CORE_BIN) $(TB_BIN) $(TB_LITE_BIN)
@@ -81,9 +82,9 @@ coverage:
 	done; \
 	awk -v name=merged -v table=$(COVERAGE_DIR)/merged.txt -v limit=$(COVERAGE_LIMIT) \
 	  -f dv/tb/coverage_summary.awk $(COVERAGE_DIR)/merged.info || status=1; \
-	awk -f $(COVER_DIR)/cover_points.awk $(COVER_SV) $(COVERAGE_DIR)/merged.dat \
+	awk -v known=$(COVER_DIR)/known_gaps.txt -f $(COVER_DIR)/cover_points.awk $(COVER_SV) $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/cover_points.txt || status=1; \
-	tail -n 1 $(COVERAGE_DIR)/cover_points.txt; grep -E 'NOT HIT|MISSING' $(COVERAGE_DIR)/cover_points.txt; \
+	tail -n 1 $(COVERAGE_DIR)/cover_points.txt; grep -E 'NOT HIT|MISSING|known gap|KNOWN GAP' $(COVERAGE_DIR)/cover_points.txt; \
 	echo "tables in $(COVERAGE_DIR)"; exit $$status
 
 clean:

@@ -1,5 +1,18 @@
 # Hit counts of the cover properties in dv/cover. Takes the cover sources, then the
-# merged coverage data; a cover point with no hits or missing from the data fails.
+# merged coverage data; a cover point with no hits or missing from the data fails,
+# unless the list of known gaps (-v known=FILE) names it. A listed point that is hit
+# fails too.
+
+BEGIN {
+  if (known != "") {
+    while ((getline line < known) > 0) {
+      if (line ~ /^#/ || line !~ /[^ \t]/) continue
+      split(line, field, /[ \t]+/)
+      gap[field[1]] = 1
+    }
+    close(known)
+  }
+}
 
 FNR == 1 {
   data = FILENAME ~ /\.dat$/
@@ -44,10 +57,20 @@ END {
       printf "%-56s %s\n", key, "MISSING from the data"
       missing++
     } else {
-      printf "%-56s %12d%s\n", key, hits[key], (hits[key] > 0 ? "" : "  NOT HIT")
+      if (key in gap) {
+        printf "%-56s %12d%s\n", key, hits[key], (hits[key] > 0 ? "  HIT BUT LISTED AS A KNOWN GAP" : "  known gap")
+        if (hits[key] > 0) wrong++
+        known_gaps += (hits[key] == 0)
+      } else {
+        printf "%-56s %12d%s\n", key, hits[key], (hits[key] > 0 ? "" : "  NOT HIT")
+      }
       if (hits[key] == 0) missing++
     }
   }
-  printf "cover points: %d of %d hit\n", points - missing, points
-  exit missing > 0
+  for (key in gap) if (!(key in expected)) {
+    printf "%-56s %s\n", key, "LISTED AS A KNOWN GAP BUT NOT IN THE SOURCES"
+    wrong++
+  }
+  printf "cover points: %d of %d hit, %d of the misses listed as known gaps\n", points - missing, points, known_gaps
+  exit (missing - known_gaps > 0 || wrong > 0)
 }
