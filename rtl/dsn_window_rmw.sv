@@ -1,6 +1,6 @@
-// Data flips of one window macro. Flips wait in a queue, consecutive flips to one macro row
-// are combined into an XOR mask (up to four taken from the queue a cycle), and each mask is
-// applied by a read and a write in cycles where the arrival write and the departure read
+// Data flips of one window macro. Flips pass an intake register and wait in a queue,
+// consecutive flips to one macro row are combined into an XOR mask (up to four taken from
+// the queue a cycle), and each mask is applied by a read and a write in cycles where the arrival write and the departure read
 // leave the macro free. One read-modify-write is in flight at a time. Staircase flips are
 // tagged and counted apart from RS flips, so that the scheduler can check their landing.
 module dsn_window_rmw #(
@@ -40,6 +40,7 @@ module dsn_window_rmw #(
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned BIT_W = $clog2(WIDTH);
   localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COLUMN_W = $clog2(PUSHES);
   localparam int unsigned COUNT_W = BIT_W + 1;
   localparam int unsigned LANE_BITS = 8;
   localparam int unsigned LANES = WIDTH / LANE_BITS;
@@ -62,6 +63,7 @@ module dsn_window_rmw #(
   logic   [PTR_W-1:0] head;
   logic   [PTR_W-1:0] tail;
   logic   [  PTR_W:0] used;
+  logic   [  PTR_W:0] filled;
   logic   [  PTR_W:0] sc_used;
   logic   [  PTR_W:0] pops;
   logic   [  PTR_W:0] sc_pops;
@@ -72,7 +74,7 @@ module dsn_window_rmw #(
   always_comb begin
     for (int k = 0; k < int'(POPS); k++) begin
       front[k]       = queue[head+PTR_W'(k)];
-      front_valid[k] = used > (PTR_W + 1)'(k);
+      front_valid[k] = filled > (PTR_W + 1)'(k);
     end
   end
 
@@ -80,26 +82,74 @@ module dsn_window_rmw #(
   assign room_o = used <= (PTR_W + 1)'(DEPTH - PUSHES);
   assign pushes = (PTR_W + 1)'($countones(push_i));
 
-  // Pushes land in lane order behind the tail
+  // Intake register
+  logic   [PUSHES-1:0]            stage_valid;
+  entry_t [PUSHES-1:0]            stage_entry;
+  logic   [PUSHES-1:0][PTR_W-1:0] stage_offset;
+  logic   [   PTR_W:0]            stage_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      stage_count <= '0;
+    end else begin
+      stage_valid <= push_i;
+      stage_count <= pushes;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(PUSHES); lane++) begin
-      if (push_i[lane]) begin
-        queue[tail+PTR_W'($countones(push_i&((PUSHES'(1)<<lane)-1'b1)))] <=
-            '{sc: push_sc_i, row: push_row_i[lane], bit_index: push_bit_i[lane]};
+      stage_entry[lane]  <= '{sc: push_sc_i, row: push_row_i[lane], bit_index: push_bit_i[lane]};
+      stage_offset[lane] <= PTR_W'($countones(push_i & ((PUSHES'(1) << lane) - 1'b1)));
+    end
+  end
+
+  // Staged flips land in lane order behind the tail. Entry i is written only from column
+  // i mod PUSHES, so the lanes are steered to the columns once and every entry sees one source.
+  logic   [PUSHES-1:0]            column_valid;
+  entry_t [PUSHES-1:0]            column_entry;
+  logic   [PUSHES-1:0][PTR_W-1:0] column_pos;
+
+  always_comb begin
+    column_valid = '0;
+    column_entry = '0;
+    column_pos   = '0;
+    for (int lane = 0; lane < int'(PUSHES); lane++) begin
+      logic [PTR_W-1:0] pos;
+      pos = tail + stage_offset[lane];
+      for (int c = 0; c < int'(PUSHES); c++) begin
+        if (stage_valid[lane] && pos[COLUMN_W-1:0] == COLUMN_W'(c)) begin
+          column_valid[c] = 1'b1;
+          column_entry[c] |= stage_entry[lane];
+          column_pos[c] |= pos;
+        end
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < int'(DEPTH); i++) begin
+      if (column_valid[i%PUSHES]
+          && column_pos[i%PUSHES][PTR_W-1:COLUMN_W] == (PTR_W - COLUMN_W)'(i / PUSHES)) begin
+        queue[i] <= column_entry[i%PUSHES];
+      end
+    end
+  end
+
+  // Room and idle count a flip from the intake register on, the pops only once it is written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head    <= '0;
       tail    <= '0;
       used    <= '0;
+      filled  <= '0;
       sc_used <= '0;
     end else begin
-      tail    <= tail + PTR_W'(pushes);
+      tail    <= tail + PTR_W'(stage_count);
       head    <= head + PTR_W'(pops);
       used    <= used + pushes - pops;
+      filled  <= filled + stage_count - pops;
       sc_used <= sc_used + (push_sc_i ? pushes : '0) - sc_pops;
     end
   end
@@ -112,12 +162,14 @@ module dsn_window_rmw #(
   logic             queue_ready;
   logic             same_row;
   logic             issue;
-  logic             keep;
-  logic [ROW_W-1:0] base_row;
+  logic             take;
+  logic [ POPS-1:0] run_next;
   logic [ POPS-1:0] run;
+  logic [  PTR_W:0] run_pops;
+  logic [  PTR_W:0] run_sc_pops;
   logic [WIDTH-1:0] run_mask;
 
-  assign queue_ready = used != '0;
+  assign queue_ready = filled != '0;
   assign same_row = gather_valid && queue_ready && front[0].row == gather_row;
 
   // In-flight access
@@ -129,30 +181,33 @@ module dsn_window_rmw #(
   logic       [WIDTH-1:0] modified;
 
   assign issue = state == RMW_IDLE && gather_valid && !same_row && free_i;
-  assign keep = gather_valid && !issue;
-  assign base_row = keep ? gather_row : front[0].row;
   assign modified = rdata_i ^ flight_mask;
 
-  // Take the run of queue entries at the head that hit the gathered row. Both row compares
-  // are made ahead of the issue decision, which then only selects between them.
+  // The head run is always matched against the front row. When the gather holds a row and
+  // the front matches it the two rows agree, and when they differ the run is taken only on
+  // an issue. The late free_i therefore only enables the gather update.
+  assign take = !gather_valid || same_row || issue;
+
   always_comb begin
     logic open;
-    logic hit;
-    open     = 1'b1;
-    pops     = '0;
-    sc_pops  = '0;
-    run_mask = '0;
+    open        = 1'b1;
+    run_pops    = '0;
+    run_sc_pops = '0;
+    run_mask    = '0;
     for (int k = 0; k < int'(POPS); k++) begin
-      hit    = keep ? front[k].row == gather_row : front[k].row == front[0].row;
-      open   = open && front_valid[k] && hit;
-      run[k] = open;
-      pops   = pops + (PTR_W + 1)'(open);
-      sc_pops = sc_pops + (PTR_W + 1)'(open && front[k].sc);
+      open        = open && front_valid[k] && front[k].row == front[0].row;
+      run_next[k] = open;
+      run_pops    = run_pops + (PTR_W + 1)'(open);
+      run_sc_pops = run_sc_pops + (PTR_W + 1)'(open && front[k].sc);
       if (open) begin
         run_mask = run_mask ^ (WIDTH'(1) << front[k].bit_index);
       end
     end
   end
+
+  assign run     = take ? run_next : '0;
+  assign pops    = take ? run_pops : '0;
+  assign sc_pops = take ? run_sc_pops : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,8 +216,8 @@ module dsn_window_rmw #(
       gather_sc    <= 1'b0;
     end else if (run[0]) begin
       gather_valid <= 1'b1;
-      gather_row   <= base_row;
-      gather_sc    <= (keep && gather_sc) || sc_pops != '0;
+      gather_row   <= front[0].row;
+      gather_sc    <= (same_row && gather_sc) || run_sc_pops != '0;
     end else if (issue) begin
       gather_valid <= 1'b0;
     end
@@ -170,7 +225,7 @@ module dsn_window_rmw #(
 
   always_ff @(posedge clk) begin
     if (run[0]) begin
-      gather_mask <= (keep ? gather_mask : '0) ^ run_mask;
+      gather_mask <= (same_row ? gather_mask : '0) ^ run_mask;
     end
   end
 
@@ -290,7 +345,29 @@ module dsn_window_rmw #(
   assert property (@(posedge clk) disable iff (!rst_n) sc_used <= used);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pops <= used);
+  assert property (@(posedge clk) disable iff (!rst_n) pops <= filled);
+
+  a_staged_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) used == filled + stage_count);
+
+  // Two staged lanes never share a column
+  logic column_clash;
+
+  always_comb begin
+    column_clash = 1'b0;
+    for (int c = 0; c < int'(PUSHES); c++) begin
+      logic [PTR_W:0] hits;
+      hits = '0;
+      for (int lane = 0; lane < int'(PUSHES); lane++) begin
+        hits = hits + (PTR_W + 1)'(stage_valid[lane]
+            && COLUMN_W'(tail + stage_offset[lane]) == COLUMN_W'(c));
+      end
+      column_clash = column_clash || hits > 1;
+    end
+  end
+
+  a_one_lane_per_column :
+  assert property (@(posedge clk) disable iff (!rst_n) !column_clash);
 
   a_run_is_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) (run & (run + 1'b1)) == '0);
@@ -311,8 +388,13 @@ module dsn_window_rmw #(
         access_hazard = 1'b1;
       end
       for (int i = 0; i < DEPTH; i++) begin
-        if ((PTR_W + 1)'((PTR_W'(i) - head) & PTR_W'(DEPTH - 1)) < used
+        if ((PTR_W + 1)'((PTR_W'(i) - head) & PTR_W'(DEPTH - 1)) < filled
             && queue[i].row == access_row_i) begin
+          access_hazard = 1'b1;
+        end
+      end
+      for (int lane = 0; lane < int'(PUSHES); lane++) begin
+        if (stage_valid[lane] && stage_entry[lane].row == access_row_i) begin
           access_hazard = 1'b1;
         end
       end
@@ -325,8 +407,10 @@ module dsn_window_rmw #(
   initial begin
     assert (DEPTH == (1 << PTR_W))
     else $error("flip queue depth must be a power of two");
-    assert (DEPTH >= PUSHES && POPS <= DEPTH)
+    assert (DEPTH > PUSHES && POPS <= DEPTH)
     else $error("flip queue too shallow for its ports");
+    assert (PUSHES == (1 << COLUMN_W))
+    else $error("flip queue lanes must be a power of two");
   end
 `endif
 
