@@ -75,6 +75,17 @@ which is the word's arrival. The aligner numbers the valid words, and that
 number modulo 2,560 is the word's window address, so every unit can turn a
 (block, row, bit) into a memory address without asking the memory.
 
+Flips reach the window memory in groups of 48. The flip input splits each
+group over the 20 macros, 16 lanes a cycle, and every macro keeps its own
+queue of 64 flips. A flip spends one cycle in the queue's intake register
+before it is written, so the write position is computed from registered
+lanes. The queue is held as 16 columns of four entries, and the flip at
+position p goes to column p mod 16. Each entry is then written from one column
+only, and the four entries at the head always lie in different columns. Flips
+at the head that hit the same macro row are XOR-merged into one mask, up to
+four a cycle, and the mask is applied by a read and a write in cycles where
+arrival and departure leave the macro free.
+
 The decode core
 ---------------
 

@@ -42,6 +42,9 @@ module dsn_window_rmw #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COLUMN_W = $clog2(PUSHES);
   localparam int unsigned COUNT_W = BIT_W + 1;
+  localparam int unsigned LOW_W = BIT_W / 2;
+  localparam int unsigned LOW_SIZE = 1 << LOW_W;
+  localparam int unsigned HIGH_SIZE = WIDTH / LOW_SIZE;
   localparam int unsigned LANE_BITS = 8;
   localparam int unsigned LANES = WIDTH / LANE_BITS;
   localparam int unsigned LANE_COUNT_W = $clog2(LANE_BITS + 1);
@@ -59,21 +62,30 @@ module dsn_window_rmw #(
   } entry_t;
 
   // Queue
-  entry_t             queue       [DEPTH];
-  logic   [PTR_W-1:0] head;
-  logic   [PTR_W-1:0] tail;
-  logic   [  PTR_W:0] used;
-  logic   [  PTR_W:0] filled;
-  logic   [  PTR_W:0] sc_used;
-  logic   [  PTR_W:0] pops;
-  logic   [  PTR_W:0] sc_pops;
-  entry_t [ POPS-1:0] front;
-  logic   [ POPS-1:0] front_valid;
-  logic   [  PTR_W:0] pushes;
+  entry_t              queue       [DEPTH];
+  logic   [ PTR_W-1:0] head;
+  logic   [ PTR_W-1:0] tail;
+  logic   [   PTR_W:0] used;
+  logic   [   PTR_W:0] filled;
+  logic   [   PTR_W:0] sc_used;
+  logic   [   PTR_W:0] pops;
+  logic   [   PTR_W:0] sc_pops;
+  entry_t [  POPS-1:0] front;
+  logic   [  POPS-1:0] front_valid;
+  logic   [   PTR_W:0] pushes;
+
+  // The front entries sit in distinct columns, so each column reads one of its slots and the
+  // front picks among columns
+  entry_t [PUSHES-1:0] column_head;
 
   always_comb begin
+    for (int c = 0; c < int'(PUSHES); c++) begin
+      logic [PTR_W-COLUMN_W-1:0] slot;
+      slot = head[PTR_W-1:COLUMN_W] + (PTR_W - COLUMN_W)'(COLUMN_W'(c) < head[COLUMN_W-1:0]);
+      column_head[c] = queue[{slot, COLUMN_W'(c)}];
+    end
     for (int k = 0; k < int'(POPS); k++) begin
-      front[k]       = queue[head+PTR_W'(k)];
+      front[k]       = column_head[head[COLUMN_W-1:0]+COLUMN_W'(k)];
       front_valid[k] = filled > (PTR_W + 1)'(k);
     end
   end
@@ -83,10 +95,10 @@ module dsn_window_rmw #(
   assign pushes = (PTR_W + 1)'($countones(push_i));
 
   // Intake register
-  logic   [PUSHES-1:0]            stage_valid;
-  entry_t [PUSHES-1:0]            stage_entry;
-  logic   [PUSHES-1:0][PTR_W-1:0] stage_offset;
-  logic   [   PTR_W:0]            stage_count;
+  logic   [PUSHES-1:0]               stage_valid;
+  entry_t [PUSHES-1:0]               stage_entry;
+  logic   [PUSHES-1:0][COLUMN_W-1:0] stage_offset;
+  logic   [   PTR_W:0]               stage_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,7 +113,7 @@ module dsn_window_rmw #(
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < int'(PUSHES); lane++) begin
       stage_entry[lane]  <= '{sc: push_sc_i, row: push_row_i[lane], bit_index: push_bit_i[lane]};
-      stage_offset[lane] <= PTR_W'($countones(push_i & ((PUSHES'(1) << lane) - 1'b1)));
+      stage_offset[lane] <= COLUMN_W'($countones(push_i & ((PUSHES'(1) << lane) - 1'b1)));
     end
   end
 
@@ -117,7 +129,7 @@ module dsn_window_rmw #(
     column_pos   = '0;
     for (int lane = 0; lane < int'(PUSHES); lane++) begin
       logic [PTR_W-1:0] pos;
-      pos = tail + stage_offset[lane];
+      pos = tail + PTR_W'(stage_offset[lane]);
       for (int c = 0; c < int'(PUSHES); c++) begin
         if (stage_valid[lane] && pos[COLUMN_W-1:0] == COLUMN_W'(c)) begin
           column_valid[c] = 1'b1;
@@ -199,9 +211,7 @@ module dsn_window_rmw #(
       run_next[k] = open;
       run_pops    = run_pops + (PTR_W + 1)'(open);
       run_sc_pops = run_sc_pops + (PTR_W + 1)'(open && front[k].sc);
-      if (open) begin
-        run_mask = run_mask ^ (WIDTH'(1) << front[k].bit_index);
-      end
+      run_mask    = run_mask ^ bit_select(open, front[k].bit_index);
     end
   end
 
@@ -325,6 +335,19 @@ module dsn_window_rmw #(
     end
   end
 
+  // One-hot bit in two decode levels, with the enable on the narrow upper one
+  function automatic logic [WIDTH-1:0] bit_select(logic enable, logic [BIT_W-1:0] index);
+    logic [HIGH_SIZE-1:0] high;
+    logic [ LOW_SIZE-1:0] low;
+    logic [    WIDTH-1:0] select;
+    high = enable ? HIGH_SIZE'(1) << index[BIT_W-1:LOW_W] : '0;
+    low  = LOW_SIZE'(1) << index[LOW_W-1:0];
+    for (int b = 0; b < int'(WIDTH); b++) begin
+      select[b] = high[b/LOW_SIZE] && low[b%LOW_SIZE];
+    end
+    return select;
+  endfunction
+
   function automatic logic [COUNT_W-1:0] sum_lanes(logic [LANES-1:0][LANE_COUNT_W-1:0] counts);
     logic [COUNT_W-1:0] total;
     total = '0;
@@ -360,7 +383,7 @@ module dsn_window_rmw #(
       hits = '0;
       for (int lane = 0; lane < int'(PUSHES); lane++) begin
         hits = hits + (PTR_W + 1)'(stage_valid[lane]
-            && COLUMN_W'(tail + stage_offset[lane]) == COLUMN_W'(c));
+            && COLUMN_W'(tail + PTR_W'(stage_offset[lane])) == COLUMN_W'(c));
       end
       column_clash = column_clash || hits > 1;
     end
@@ -407,8 +430,10 @@ module dsn_window_rmw #(
   initial begin
     assert (DEPTH == (1 << PTR_W))
     else $error("flip queue depth must be a power of two");
-    assert (DEPTH > PUSHES && POPS <= DEPTH)
+    assert (DEPTH > PUSHES && POPS <= PUSHES)
     else $error("flip queue too shallow for its ports");
+    assert (WIDTH == (1 << BIT_W))
+    else $error("macro width must be a power of two");
     assert (PUSHES == (1 << COLUMN_W))
     else $error("flip queue lanes must be a power of two");
   end
