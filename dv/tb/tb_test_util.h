@@ -39,5 +39,6 @@ std::map<uint64_t, int> period_lengths(const Bench& b);
 void loop_start(Bench& b, double ber, const Pattern& line = Pattern::always(), uint32_t rx_force = 2);
 void finish_loop(Result& r, Bench& b, bool require_clean);
 void require_rs(const Bench& b);
+void write_mode_at(Bench& b, int frame, uint32_t mode);
 
 }  // namespace tb

@@ -181,6 +181,19 @@ void require_rs(const Bench& b) {
   if (!b.rs_built) throw Skip{"the RS codec is not in this build (BUILD bit 0 is 0)"};
 }
 
+// Writes TX_MODE in the middle of the frame with MFAS `frame` of the next multiframe it can
+void write_mode_at(Bench& b, int frame, uint32_t mode) {
+  b.run_until(
+      [&] {
+        const auto& log = b.tx.frame_log();
+        return !log.empty() && (log.size() % dsn::kMfFrames) == static_cast<size_t>(frame) &&
+               b.tx.line_words() % kFrame == kFrame / 2;
+      },
+      2 * kMultiframe, "multiframe position");
+  b.write(DSN_REG_TX_MODE, mode);
+  b.tx.set_mode_register(mode ? Mode::kRs : Mode::kStaircase);
+}
+
 namespace {
 
 // ---------------------------------------------------------------------------
