@@ -186,6 +186,7 @@ class CoreBench {
     uint64_t first_cycle = 0;
     uint64_t complete_cycle = 0;
     bool started = false;
+    bool partial = false;     // lock gained after its start word, so its record is never whole
     bool complete = false;
     bool in_model = false;
     bool frozen = false;
@@ -252,6 +253,7 @@ class CoreBench {
   void drive_arrival();
   void disrupt(bool reset);
   void resync_model();
+  bool has_record(const Block& b) const { return b.started || b.partial; }
   bool usable(int64_t index) const {
     auto it = blocks_.find(index);
     return it != blocks_.end() && it->second.started && !it->second.flushed && it->second.complete;
@@ -295,6 +297,7 @@ class CoreBench {
 
   // gaps, flush, reset and held backpressure
   int64_t chain_block_ = INT64_MIN;
+  bool lock_pending_ = true;  // no word in lock since the reset
   std::set<std::pair<int64_t, int>> open_rows_;  // rows whose column 0 came since the last flush
   uint64_t gap_until_ = 0;
   uint64_t flush_cycle_ = UINT64_MAX;
@@ -339,12 +342,34 @@ void CoreBench::drive_word() {
   if (index == 0) frame_seq_[frame] = seq_;
   addr_word_[addr] = {frame, index};
 
+  put_bits(w, 544, 1, 0);
   put_bits(w, 543, 1, 1);
   put_bits(w, 19, 12, addr);
   put_bits(w, 11, 8, index);
   put_bits(w, 3, 8, mfas);
   put_bits(w, 2, 1, 1);
   put_bits(w, 1, 1, staircase ? 0 : 1);
+
+  // The first word in lock makes a record for the block it lies in, unless it starts a
+  // block or lies in frame 0. Word 0 of frame f > 0 lies in block f div 2.
+  if (lock_pending_) {
+    lock_pending_ = false;
+    bool starts = false;
+    const auto& places = frame_places();
+    for (int b = 0; b < 512 && !starts; ++b) {
+      const Place pl = places[index * 512 + b];
+      int row = 0;
+      block_of(frame, pl.slot, &row);
+      starts = row == 0 && pl.column == 0;
+    }
+    if (!starts && mfas != 0) {
+      const int64_t mf = frame >= 0 ? frame / dsn::kMfFrames : -1;
+      Block& bl = block(mf * dsn::kBlocksPerMf + mfas / 2);
+      bl.partial = true;
+      bl.flags_seen = false;
+      bl.first_cycle = cycle_;
+    }
+  }
 
   // arrival events of the bits this word completes
   if (staircase) {
@@ -409,6 +434,7 @@ void CoreBench::disrupt(bool reset) {
   rtl_flips_.clear();
   model_flips_.clear();
   if (reset) {
+    lock_pending_ = true;
     events_.clear();
     landing_.clear();
     seq_ = 0;
@@ -588,10 +614,10 @@ void CoreBench::take_flags() {
   if (!get_bits(fl, 514, 1)) return;
   const int tag = static_cast<int>(get_bits(fl, 511, 3));
   const bool prot = get_bits(fl, 510, 1);
-  // the oldest started block with this tag and no flags yet
+  // the oldest block with a record, this tag and no flags yet
   int64_t blk = INT64_MIN;
   for (auto& kv : blocks_) {
-    if (kv.first < 0 || !kv.second.started || kv.second.flags_seen) continue;
+    if (!has_record(kv.second) || kv.second.flags_seen) continue;
     if ((kv.first & 127 & 7) != tag) continue;
     blk = kv.first;
     break;
@@ -603,6 +629,22 @@ void CoreBench::take_flags() {
   Block& b = blocks_[blk];
   b.flags_seen = true;
   if (cycle_ > b.first_cycle + cfg_.latency) fail("flags after the first departure of block " + std::to_string(blk));
+
+  // A record that a newer block with the same tag replaced goes out as an orphan, and a
+  // record made in mid-block is never whole. Both are unprotected and have no rows.
+  bool replaced = false;
+  for (auto& kv : blocks_)
+    if (kv.first > blk && (kv.first & 7) == (blk & 7) && has_record(kv.second)) replaced = true;
+  if (b.partial || replaced) {
+    const std::string what = (b.partial ? "never-whole block " : "orphan block ") + std::to_string(blk);
+    if (prot) fail(what + " flagged protected");
+    for (int r = 0; r < kN; ++r)
+      if (get_bits(fl, r, 1)) {
+        fail(what + " has row flag " + std::to_string(r));
+        break;
+      }
+    return;
+  }
   // a block cut off by the end of the stream never completes
   if (blk > last_block_) return;
   if (b.flushed) {
@@ -840,7 +882,7 @@ CaseResult CoreBench::run() {
     // done once the last block has departed and its flags are out
     bool all = stream_done_ && events_.empty();
     for (auto& kv : blocks_)
-      if (kv.first >= 0 && kv.first <= last_block_ && kv.second.started && !kv.second.flags_seen &&
+      if (kv.first <= last_block_ && has_record(kv.second) && !kv.second.flags_seen &&
           cycle_ <= kv.second.first_cycle + cfg_.latency + 8)
         all = false;
     if (all && cycle_ > 20) break;
@@ -851,7 +893,7 @@ CaseResult CoreBench::run() {
     check_period_flips(-1);
   }
   for (auto& kv : blocks_)
-    if (result_.pass && kv.first >= 0 && kv.first <= last_block_ - 1 && kv.second.started && !kv.second.flags_seen)
+    if (result_.pass && kv.first <= last_block_ - 1 && has_record(kv.second) && !kv.second.flags_seen)
       fail("no flags for block " + std::to_string(kv.first));
   if (result_.pass && cfg_.expect_overrun && !hold_overrun_) fail("no overrun");
   result_.near_peak = core_near_peak(dut_->rootp);
