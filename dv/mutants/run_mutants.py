@@ -262,8 +262,12 @@ def run_row(row, timeout, keep, build_jobs):
     # A survivor recorded as equivalent keeps that result only while its proof passes
     if result == "survived" and row["result"].startswith("equivalent"):
         proved = time.time()
-        code = run(["eqy", "-f", str(PROOFS / f"{row['id']}.eqy"), "-d", "build/eqy"], copy, log,
-                   timeout)
+        # A missing tool or proof file leaves the claim unbacked, so the row fails
+        proof = PROOFS / f"{row['id']}.eqy"
+        if shutil.which("eqy") and proof.exists():
+            code = run(["eqy", "-f", "-j", "2", str(proof), "-d", "build/eqy"], copy, log, timeout)
+        else:
+            code = None
         result = "proved" if code == 0 else "unproved"
         notes.append(f"equivalence {'proved' if code == 0 else 'not proved'} in "
                      f"{time.time() - proved:.0f} s")
