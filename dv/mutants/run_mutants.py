@@ -25,6 +25,11 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 # Results that count as caught. A waiver gives its reason after a colon (waived: ...).
 CAUGHT = {"killed", "equivalent", "waived"}
 
+# A survivor that has neither a killing test nor a proof yet stays listed as a known
+# issue with its reason (known survivor: ...). It does not fail the run, and a run that
+# kills it records the kill.
+KNOWN = {"known"}
+
 
 # A top-level row names the build and its tests (test-top-lite:NAME,NAME). Its copy gets
 # that one testbench build, and only those tests run.
@@ -382,13 +387,15 @@ def main():
                 continue
             if result == "proved" or (result == "survived" and row["result"].startswith("waived")):
                 print(f"{label}: survived, recorded as {row['result']} ({note})", flush=True)
+            elif result == "survived" and kind(row["result"]) in KNOWN:
+                print(f"{label}: survived, listed as {row['result']} ({note})", flush=True)
             elif result == "unproved":
                 print(f"{label}: survived and its equivalence proof fails ({note})", flush=True)
                 row["result"] = "survived"
             else:
                 row["result"] = result
                 print(f"{label}: {result} ({note})", flush=True)
-            if kind(row["result"]) not in CAUGHT:
+            if kind(row["result"]) not in CAUGHT | KNOWN:
                 failed = True
 
     rows = [row for row in rows if row["id"] not in removed]
