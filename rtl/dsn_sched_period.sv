@@ -262,8 +262,10 @@ module dsn_sched_period #(
       alloc_tag   = col_tag;
       alloc_block = col_block;
     end
-    evict     = alloc && slot_used_q[alloc_slot_q];
+    // A tag that moved to another slot after a flush no longer owns this one
     evict_tag = slot_tag_q[alloc_slot_q];
+    evict     = alloc && slot_used_q[alloc_slot_q] && tag_mapped_q[evict_tag]
+        && tag_slot_q[evict_tag] == alloc_slot_q;
   end
 
   assign clear_valid_o = alloc;
@@ -521,6 +523,13 @@ module dsn_sched_period #(
 
   period_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) period_start_o |=> !period_start_o);
+
+  // A mapped tag owns its slot, so an eviction never unmaps a newer block
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_owner
+    slot_owner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_mapped_q[tag] |-> slot_tag_q[tag_slot_q[tag]] == tag_t'(tag));
+  end
 `endif
 
 endmodule
