@@ -263,9 +263,11 @@ module dsn_sched_period #(
       alloc_block = col_block;
     end
     // Slot numbers past the last slot never occur. They read as free, so that
-    // simulation and netlist agree.
-    evict     = alloc && ((alloc_slot_q < slot_t'(SLOTS)) ? slot_used_q[alloc_slot_q] : 1'b0);
+    // simulation and netlist agree. A tag that moved to another slot after a flush no
+    // longer owns this one.
     evict_tag = (alloc_slot_q < slot_t'(SLOTS)) ? slot_tag_q[alloc_slot_q] : '0;
+    evict     = alloc && ((alloc_slot_q < slot_t'(SLOTS)) ? slot_used_q[alloc_slot_q] : 1'b0)
+        && tag_mapped_q[evict_tag] && tag_slot_q[evict_tag] == alloc_slot_q;
   end
 
   assign clear_valid_o = alloc;
@@ -523,6 +525,13 @@ module dsn_sched_period #(
 
   period_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) period_start_o |=> !period_start_o);
+
+  // A mapped tag owns its slot, so an eviction never unmaps a newer block
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_owner
+    slot_owner_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_mapped_q[tag] |-> slot_tag_q[tag_slot_q[tag]] == tag_t'(tag));
+  end
 `endif
 
 endmodule
