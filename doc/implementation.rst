@@ -95,26 +95,29 @@ assembled netlist timed as one design):
      - Worst setup slack (ps)
      - Total negative slack (ps)
    * - Full (``rtl/dsn_fec_syn.f``)
-     - 3,419,241
-     - 407,823
-     - 537,697
-     - -284
-     - -652,454
-   * - Lite (``rtl/dsn_fec_lite_syn.f``)
+     - 2,745,442
+     - 417,221
+     - 462,092
+     - -150
+     - -9,127
+   * - Lite (``rtl/dsn_fec_lite_syn.f``), earlier RTL
      - 3,099,064
      - 369,595
      - 493,884
      - -284
      - -652,454
 
-The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
+The full build was synthesized on the RTL of this release but for the last
+change to the scheduler's slot eviction (see below). The lite build was
+synthesized once, on earlier RTL whose window memory still missed by 284 ps,
+and has not been run again. The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
 and 11 ``fakeram7_256x32`` macros, and 18,980 cells of the top's own logic.
 The slacks time data pins and outputs with the reported-slack model (ideal
 clocks, wires by fan-out). Recovery at the asynchronous resets is reported
 apart and left out of these figures, because the synchronized resets are
 buffered only in layout, as the clock is. Before that buffering a single
 reset net drives every register of a unit, so its recovery slack is
-meaningless here (-77,836 ps on the receive reset). The synthesis tool gives
+meaningless here (-62,864 ps on the receive reset). The synthesis tool gives
 no layout estimate for an assembled netlist.
 
 Synthesis of each unit alone at the slow corner, from ``make synth-units``
@@ -139,40 +142,40 @@ whole-top figures above assemble:
      - +1,209
      - +1,240
    * - ``dsn_syndrome_store``
-     - 1,297,102
-     - 117,344
-     - 175,743
-     - -12
-     - +407
-     - +14
+     - 795,424
+     - 118,576
+     - 120,488
+     - -200
+     - +508
+     - +9
    * - ``dsn_window_scheduler``
-     - 422,137
-     - 79,516
-     - 60,424
-     - -480
-     - +214
-     - +7
+     - 421,166
+     - 79,528
+     - 60,616
+     - -604
+     - +195
+     - +67
    * - ``dsn_window_memory``
-     - 547,681
-     - 50,513
-     - 129,818
-     - -283
-     - -283
-     - +10
+     - 374,828
+     - 58,664
+     - 109,181
+     - +227
+     - +464
+     - +20
    * - ``dsn_rx_aligner``
-     - 21,844
-     - 5,831
-     - 3,245
-     - +894
-     - +894
-     - +896
+     - 21,872
+     - 5,833
+     - 3,247
+     - +1,010
+     - +1,010
+     - +994
    * - ``dsn_rx_deframer``
-     - 29,111
+     - 29,135
      - 7,808
-     - 4,426
-     - +509
-     - +1,550
-     - +438
+     - 4,427
+     - +437
+     - +1,672
+     - +175
    * - ``dsn_tx_framer``
      - 75,792
      - 20,632
@@ -188,19 +191,19 @@ whole-top figures above assemble:
      - +915
      - +528
    * - ``dsn_sc_arrival``
-     - 270,108
+     - 270,785
      - 38,018
-     - 39,017
-     - +744
-     - +744
-     - +277
+     - 39,077
+     - +471
+     - +471
+     - +471
    * - ``dsn_rs_decoder``
-     - 266,408
-     - 28,387
-     - 35,646
-     - +850
+     - 267,373
+     - 28,384
+     - 35,675
      - +879
-     - +269
+     - +879
+     - +421
    * - ``dsn_rs_encoder``
      - 37,854
      - 6,629
@@ -300,54 +303,50 @@ the slow corner, of ``make synth`` for the whole top and of
      - Path
      - Slack (ps)
      - Proposed RTL change
-   * - ``dsn_window_memory``
-     - ``u_flip_in.pending`` to ``g_bank[].g_half[].u_rmw.queue``
-       (alone, and all 7,892 failing endpoints of the whole top)
-     - -284
-     - The lowest pending flip of each macro is picked in
-       ``dsn_window_flip_in``, and in the same cycle ``dsn_window_rmw`` counts
-       the pushes below each lane (the ``$countones`` prefix), adds that to
-       ``tail`` and decodes the queue entry to write. Register the picked
-       pushes (``push_i``, row and bit) at the input of ``dsn_window_rmw``
-       and write the queue a cycle later, with ``room_o`` asking for room for
-       one more set of pushes, so that the pick and the queue write fall in
-       different cycles.
+   * - ``dsn_window_scheduler``
+     - ``u_route.level_q`` to ``u_route.upd_q`` (whole top, every one of its
+       failing endpoints)
+     - -150
+     - The router picks a group straight from its input when it is idle, and
+       otherwise from the buffer head. The buffer-head multiplexer, steered
+       by the level, feeds the direct-pick multiplexer and the delta lookup
+       in front of ``upd_q``. Give the direct pick its own delta lookup on
+       the incoming group number, so that the buffer multiplexer leaves this
+       path, and compare the raw position bits (with the offset of the row
+       half) beside the half compare. Two attempts were made on this unit's
+       paths, so this is listed rather than changed.
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.upd_q`` (alone)
-     - -480
-     - Met at the top, where ``resp_i`` comes from the output registers of the
-       component decoders: the whole top has no failing endpoint in the
-       scheduler. The miss is the unit's 1,031 ps input budget in front of
-       the router's ranking of crossing updates. No change is needed for the
-       design. To close it at the unit too, register ``resp_i`` in the veto
-       stage before the ranking.
+     - -604
+     - The unit's 1,031 ps input budget in front of the direct pick. At the
+       top ``resp_i`` comes from the output registers of the component
+       decoders and the path does not fail. The change above also takes the
+       ranking off this path.
    * - ``dsn_syndrome_store``
-     - ``row_syn_i`` to ``g_lane[].u_lane.state_q`` (alone)
-     - -12
-     - Met at the top, where ``row_syn_i`` comes from registers of
-       ``dsn_sc_arrival``. The miss is the input budget in front of the lane
-       routing of arrival rows. To close it at the unit too, register the
-       routed rows (``row_upd``) before the lanes and delay ``complete_o`` of
-       ``dsn_sc_arrival`` by the same cycle.
+     - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
+     - -200
+     - The input budget in front of the two merges and the placement into
+       the queue array. At the top ``upd_i`` comes from the router's output
+       register and the path does not fail. To close it at the unit too,
+       register the queue's bank items and write enables for one cycle and
+       forward from that stage to the head read.
+
+The window memory's path from ``u_flip_in.pending`` to the flip queues, which
+missed by 284 ps, was closed by an intake register in front of each macro's
+queue and a queue held as columns, and the arrival-row path of the syndrome
+store by registering the routed rows.
 
 What was not run
 ----------------
 
-- Units whose elaboration, script, constraints and libraries were the same
-  as in an earlier run were not synthesized again. The synthesis tool gives
-  the same netlist for the same inputs, and ``make synth`` checks the
-  elaboration of every unit against the top's before it takes a netlist. So
-  the figures of ``dsn_syndrome_store`` and ``dsn_window_memory`` come from
-  runs made before the last changes to their files, which leave the
-  elaborated design as it was, and the lite build takes every unit from the
-  full build because each unit elaborates alike in both.
-- The figures above predate the latest RTL changes to the syndrome store,
-  the window memory, the scheduler's period logic, the receive aligner and
-  deframer, the arrival unit and the RS decoder. Those seven units and the
-  whole top were not synthesized again after these changes, and their
-  elaborations no longer match the netlists measured here, so the next
-  ``make synth`` builds them anew. The encoder, the transmit framer, the
-  RS encoder and the component decoder are unchanged.
+- ``make synth`` takes a unit's earlier netlist when its elaboration, script,
+  constraints and libraries are unchanged, because the synthesis tool gives
+  the same netlist for the same inputs. The full-build figures above come
+  from one such run, in which every unit whose RTL had changed was
+  synthesized again. The last change to the scheduler's slot eviction after a
+  flush (a tag and slot compare in ``dsn_sched_period``) came after that run
+  and was not synthesized.
+- The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
 - Layout was run for five units. Three finished, ``dsn_rs_encoder`` was
