@@ -55,32 +55,32 @@ committed test shows the case today. Test names are those of
        overrun.
      - high
      - Deep per-macro flip queues, decoupled from issue.
-     - Core bench cases at BER 4.5e-3 with peak queue depths (``make test-core``). The top-level ``loop_ber4.5e-3_*`` tests still overrun, see the known issues.
+     - Core bench cases at BER 4.5e-3 with peak queue depths (``make test-core``), and ``post_fec_4.5e-3`` in ``make test``, which reports the peak level of every queue and sees no overrun in 1.018e8 payload bits
    * - 7
      - A transmit mode write late in a multiframe was applied while the far
        end followed the old announcement.
      - high
      - Two-stage shadow: announced for a whole multiframe, applied at the
        next.
-     - ``mode_switch_start``, ``mode_switch_middle`` and ``mode_switch_last`` in ``make test-top-long`` (not in CI)
+     - ``mode_switch_start``, ``mode_switch_middle`` and ``mode_switch_last`` in ``make test``, each in both directions
    * - 8
      - A 1,000-bit burst sent hundreds of flips to a few half-words and
        hundreds of crossing updates to three entries.
      - high
      - Write-combining in the flip queues and XOR merging of crossing
        updates.
-     - ``burst_1000`` and ``burst_1000_parity`` in ``make test``. ``burst_1000`` is a known issue.
+     - ``burst_1000`` and ``burst_1000_parity`` in ``make test``
    * - 9
      - Three passes left payload errors at the operating point.
      - high
      - Four passes by default, the crossing veto and a per-period group
        budget that the model applies too.
-     - ``make model-ber`` (model only, three seeds of 1.008e8 bits). The RTL run at the target is a known issue.
+     - ``make model-ber`` (model only, three seeds of 1.0e8 bits), and ``post_fec_4.5e-3`` in ``make test`` on the RTL (1.018e8 payload bits, no post-FEC error; its correction counters are a known issue)
    * - 10
      - Limits were set against 508 cycles, but a period can be 504.
      - medium
      - Every schedule limit uses 504.
-     - ``loop_ber4.5e-3_full`` runs 72 frames so that a 504-cycle period occurs (a known issue)
+     - ``loop_ber4.5e-3_full`` runs 72 frames so that a 504-cycle period occurs, and ``post_fec_4.5e-3`` runs many such periods with no overrun
    * - 11
      - Nine crossing updates a cycle to random lanes stalled a queue that
        took one a cycle.
@@ -106,14 +106,14 @@ committed test shows the case today. Test names are those of
      - high
      - Multiframe lock is lost after five mismatches, which flushes the
        window.
-     - ``mf_jump`` in ``make test``, a known issue (the unprotected flag differs)
+     - ``mf_jump`` and ``mf_lock_loss`` in ``make test``; ``mf_jump`` is a known issue on the lite build (the unprotected flag of five words differs)
    * - 15
      - At a gapped line rate, a third of a block left before the period start
        at which its row flags were taken.
      - high
      - The row flags are final after the last period that decodes the block
        and are delivered by the departure of its first word.
-     - none yet (the gapped latency tests do not check flags of words that leave before the freeze)
+     - ``row_flags_gapped`` and ``row_flags_gapped_l3561`` in ``make test`` (two words in three, stall pattern and other uncorrectable rows)
    * - 16
      - The overrun cut-off at T_SCHED minus the pipeline left queued flips to
        land after the block had started to leave.
