@@ -507,10 +507,9 @@ void test_decoder(Bench& bench, const std::vector<Vector>& vectors, DecoderRun r
 
     // Flush and reset events, each taking the cycle before their word
     top->dec_in_flush = 0;
+    // A flush drops only the row in mid-arrival, which is not decodable anyway. Rows whose
+    // last word came before it are still decoded, flagged and corrected.
     if (next_in == run.flush_word && next_in >= 0) {
-      abandon(run.flush_word);
-      close_pending = top->fix_valid;
-      if (!close_pending) close_abandoned();
       top->dec_in_flush = 1;
       top->dec_in_valid = 0;
       bench.tick();
@@ -533,9 +532,6 @@ void test_decoder(Bench& bench, const std::vector<Vector>& vectors, DecoderRun r
     // every fourth frame comes back to back, the others with gaps
     const int rate = (next_in / kFrameWords) % 4 == 1 ? 100 : 75;
     if (next_in == run.flush_with_word && next_in >= 0) {
-      abandon(run.flush_with_word);
-      close_pending = top->fix_valid;
-      if (!close_pending) close_abandoned();
       top->dec_in_flush = 1;
       force_drive = true;
       run.flush_with_word = -2;
