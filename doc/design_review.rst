@@ -106,7 +106,7 @@ committed test shows the case today. Test names are those of
      - high
      - Multiframe lock is lost after five mismatches, which flushes the
        window.
-     - ``mf_jump`` and ``mf_lock_loss`` in ``make test``; ``mf_jump`` is a known issue on the lite build (the unprotected flag of five words differs)
+     - ``mf_jump`` and ``mf_lock_loss`` in ``make test``
    * - 15
      - At a gapped line rate, a third of a block left before the period start
        at which its row flags were taken.

@@ -99,7 +99,6 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Loss of frame with a half-decoded window | `lof_half_decoded_window`: after the flush and the relock the design corrects fewer bits than the model, flags other rows and delivers some wrong words without a flag. The cause is not found. This is data corruption, so the block is not fit for release. |
-| Unprotected flag after a far-end restart | `mf_jump`: the last five client words of the frame before the lock-loss flush leave unflagged where the model flags them unprotected (data equal). |
 | Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: data and flags are bit-exact and no payload error is left, but CORR_ONES and CORR_ZEROS each read one less than the model. |
 | Cycle of an early departure | `early_departure`: every early word has the model's data and flags but leaves two cycles after the model's cycle. The specification gives no cycle for an early departure, so it has to settle which side is right. |
 | Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
