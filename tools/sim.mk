@@ -7,8 +7,9 @@ SIM_TB_DIR    ?= $(BUILD)/sim_tb/$(SIM_TB_CONFIG)
 SIM_TB_BIN     = $(SIM_TB_DIR)/Vdsn_fec
 SIM_TB_FLAGS   = $(if $(filter lite,$(SIM_TB_CONFIG)),+define+DSN_LITE -CFLAGS -DDSN_LITE -f $(RTL_LITE_F),-f $(RTL_F))
 
-# The simulator counts no coverage, so its build leaves out the coverage options
-SIM_TB_VERILATOR_FLAGS = $(filter-out $(COVER_FLAGS),$(TB_VERILATOR_FLAGS))
+# The simulator counts no coverage, so its build leaves out the coverage options. Its
+# generated model has no scope table, so the testbench is built without the queue probe.
+SIM_TB_VERILATOR_FLAGS = $(filter-out $(COVER_FLAGS),$(TB_VERILATOR_FLAGS)) -CFLAGS -DTB_NO_SCOPE_TABLE
 
 .PHONY: tb-build-sim test-top-sim
 
