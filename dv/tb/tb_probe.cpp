@@ -6,9 +6,26 @@
 
 #include "Vdsn_fec.h"
 #include "verilated.h"
+
+// A build without the scope table (TB_NO_SCOPE_TABLE) has no probe, and a test that asks
+// for one fails
+#ifndef TB_NO_SCOPE_TABLE
 #include "verilated_syms.h"
+#endif
 
 namespace tb {
+
+#ifdef TB_NO_SCOPE_TABLE
+
+QueueProbe::QueueProbe(Vdsn_fec*) {
+  throw std::runtime_error("queue probe: this build has no scope table");
+}
+
+void QueueProbe::sample() {}
+
+std::vector<QueueLevel> QueueProbe::peaks() const { return {}; }
+
+#else
 
 namespace {
 
@@ -98,5 +115,7 @@ std::vector<QueueLevel> QueueProbe::peaks() const {
   for (const Queue& queue : queues_) result.push_back({queue.name, queue.peak, queue.depth});
   return result;
 }
+
+#endif
 
 }  // namespace tb
