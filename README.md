@@ -109,6 +109,6 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
 | Layout | Only `dsn_bch_decoder`, `dsn_rx_aligner` and `dsn_rx_deframer` have been routed clean (`make pnr`). The other units have not been laid out since the decode core's timing changed, and gate-level simulation and equivalence of routed netlists have not been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
-| CI time | CI runs the proofs and the mutant table beside the tests; on this machine it takes longer than the half hour aimed at. |
+| CI time | CI runs the proofs and the mutant table beside the tests. A full CI run of this state was not timed to its end; the parts took about 24 minutes for the top-level tests and 23 minutes for the mutant table on a loaded machine, so CI is above the half hour aimed at. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
 | Model scope | The model does not describe the overrun, DEC_ACTIVE, the interrupts or the error inserter. |
