@@ -51,6 +51,7 @@ void test_signal_degrade(Result& r, const RunOptions& o) {
   b.write(DSN_REG_SD_FRAMES, frames);
   b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_SD_MASK);
   b.read_build();
+  b.set_rx_force(2);
   dsn::RxConfig config = b.rx_config();
   config.sd_threshold = threshold;
   config.sd_frames = frames;
