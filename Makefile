@@ -40,14 +40,31 @@ include dv/mutants/mutants.mk
 
 TEST_TARGETS := test-model test-bch test-rs test-core test-top
 
-# Each suite runs even when an earlier one fails, and the last line sums them
+# Each suite runs even when an earlier one fails, and the last line sums them.
+# TEST_PARALLEL=1 starts every suite at once and prints their logs in order at the end.
+# The file that they all depend on is made first, so that no two suites write it.
+TEST_PARALLEL ?= 0
+
 test:
 	@mkdir -p $(BUILD)/logs
 	@status=0; \
-	for suite in $(TEST_TARGETS); do \
-	  $(MAKE) --no-print-directory $$suite 2>&1 | tee $(BUILD)/logs/$$suite.log; \
-	  [ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
-	done; \
+	if [ "$(TEST_PARALLEL)" = 1 ]; then \
+	  $(MAKE) --no-print-directory $(BUILD)/cover/assertions.vlt > /dev/null || exit 1; \
+	  for suite in $(TEST_TARGETS); do \
+	    { $(MAKE) --no-print-directory $$suite > $(BUILD)/logs/$$suite.log 2>&1; \
+	      echo $$? > $(BUILD)/logs/$$suite.status; } & \
+	  done; \
+	  wait; \
+	  for suite in $(TEST_TARGETS); do \
+	    cat $(BUILD)/logs/$$suite.log; \
+	    [ "$$(cat $(BUILD)/logs/$$suite.status)" = 0 ] || status=1; \
+	  done; \
+	else \
+	  for suite in $(TEST_TARGETS); do \
+	    $(MAKE) --no-print-directory $$suite 2>&1 | tee $(BUILD)/logs/$$suite.log; \
+	    [ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	  done; \
+	fi; \
 	$(PYTHON) dv/scripts/summarize.py $(BUILD)/logs $(TEST_TARGETS) || status=1; \
 	exit $$status
 

@@ -90,10 +90,17 @@ tb-selftest: $(TB_SELFTEST)
 tb_timed = start=$$(date +%s); $(2); status=$$?; \
 	echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
 
+# TB_RUN_JOBS above 1 runs the CI set as one process per test, that many at once, the
+# longest first. Each test seeds its own bench from its name, so the results are the same.
+TB_RUN_JOBS  ?= 1
+TB_RUN_FIRST := post_fec_4.5e-3 lock_cold_staircase tx_multiframe align_offsets
+
 # A run starts with an empty coverage folder and leaves a stamp there once it has
 # printed its closing line, which make coverage takes as the data of the binary.
 tb_ci_run = rm -rf $(1)/coverage; mkdir -p $(1)/coverage; start=$$(date +%s); \
-	$(3) --ci $(TB_RUN_FLAGS) --scale $(TB_SCALE) $(call TB_COVERAGE_RUN,$(1)) | tee $(1)/ci.log; \
+	$(if $(filter-out 1,$(TB_RUN_JOBS)),$(PYTHON) dv/scripts/run_parallel.py --jobs $(TB_RUN_JOBS) \
+	  --logs $(1)/runs --first "$(TB_RUN_FIRST)" $(3),$(3) --ci) \
+	  $(TB_RUN_FLAGS) --scale $(TB_SCALE) $(call TB_COVERAGE_RUN,$(1)) | tee $(1)/ci.log; \
 	status=$${PIPESTATUS[0]}; echo "$(2) took $$(( $$(date +%s) - start )) s"; \
 	if grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' $(1)/ci.log; then touch $(1)/coverage/ci.done; fi; \
 	exit $$status
