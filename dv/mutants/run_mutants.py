@@ -39,6 +39,27 @@ CACHE = WORK / "ccache"
 # Benches whose builds take longest, so their rows start first
 SLOW_TARGETS = {"test-core"}
 
+# Unit benches in the copies are built without coverage counters, which the table does
+# not read and which take most of the decode core's compile time. Baselines build the
+# same way, so a row and its baseline run the same binary but for the mutated line.
+UNIT_MAKE_VARIABLES = ["COVER_FLAGS=", "CORE_COVER_SV="]
+
+
+def unit_make(copy, build_jobs, targets):
+    """Make command of a unit bench in a copy.
+
+    Where ccache is installed, objects whose source is unchanged come from the cache that
+    every copy shares: the testbench, the model and, for a mutant that keeps the design's
+    signals, all but a few of Verilator's files. The precompiled header is not forced in,
+    because the cache cannot compare it between copies; every file includes it anyway.
+    """
+    command = ["make", f"JOBS={build_jobs}"] + targets + UNIT_MAKE_VARIABLES
+    if not shutil.which("ccache"):
+        return command
+    return ["env", f"CCACHE_DIR={CACHE}", f"CCACHE_BASEDIR={copy}", "CCACHE_NOHASHDIR=1",
+            "CCACHE_SLOPPINESS=time_macros,include_file_mtime,include_file_ctime"] \
+        + command + ["OBJCACHE=ccache", "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+
 # Equivalence proofs run in the mutant's copy, whose rtl/ holds the mutant, and read the
 # design from the snapshot beside it (../snapshot/rtl/)
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
@@ -217,12 +238,41 @@ def baseline(target, names, timeout, build_jobs):
                 code = code or 1
                 label += f" ({' '.join(missing)} did not pass)"
     else:
-        code = run(["make", f"JOBS={build_jobs}", target], copy, log, timeout)
+        code = run(unit_make(copy, build_jobs, [target]), copy, log, timeout)
     shutil.rmtree(copy, ignore_errors=True)
     return code == 0, f"{label}, {time.time() - started:.0f} s"
 
 
-def run_row(row, timeout, keep, build_jobs):
+def has_proof(row):
+    return row["result"].startswith("equivalent")
+
+
+def prove(row, timeout):
+    """Runs the row's equivalence proof in a copy of its own; returns whether it passed, and a note.
+
+    Proofs start with the run, beside the rows, because they take longer than any build. A
+    missing tool or proof file, a time-out, a non-zero exit or a log without eqy's closing
+    PASS line all leave the claim unbacked.
+    """
+    copy = WORK / f"{row['id']}-proof"
+    log = WORK / f"{row['id']}-proof.log"
+    log.unlink(missing_ok=True)
+    proof = PROOFS / f"{row['id']}.eqy"
+    started = time.time()
+    if not shutil.which("eqy") or not proof.exists():
+        return False, f"no eqy or no {proof.relative_to(ROOT)}"
+    copy_tree(copy)
+    state, _ = apply(copy, row)
+    if state != "applied":
+        shutil.rmtree(copy, ignore_errors=True)
+        return False, f"line {state}"
+    code = run(["eqy", "-f", "-j", "2", str(proof), "-d", "build/eqy"], copy, log, timeout)
+    passed = code == 0 and "DONE (PASS" in log.read_text()
+    shutil.rmtree(copy, ignore_errors=True)
+    return passed, f"equivalence {'proved' if passed else 'not proved'} in {time.time() - started:.0f} s"
+
+
+def run_row(row, timeout, keep, build_jobs, proofs):
     """Applies one row to its own copy and runs its test; returns the result and a note."""
     copy = WORK / row["id"]
     log = WORK / f"{row['id']}.log"
@@ -239,8 +289,8 @@ def run_row(row, timeout, keep, build_jobs):
     if target in TOP_CONFIGS:
         build, run_test = top_steps(TOP_CONFIGS[target], names, build_jobs)
     else:
-        build = ["make", f"JOBS={build_jobs}"] + build_step(target, copy)
-        run_test = ["make", f"JOBS={build_jobs}", target]
+        build = unit_make(copy, build_jobs, build_step(target, copy))
+        run_test = unit_make(copy, build_jobs, [target])
     code = run(build, copy, log, timeout)
     built = time.time()
     if code is None:
@@ -265,17 +315,10 @@ def run_row(row, timeout, keep, build_jobs):
     notes.append(f"build {built - started:.0f} s, run {time.time() - built:.0f} s")
 
     # A survivor recorded as equivalent keeps that result only while its proof passes
-    if result == "survived" and row["result"].startswith("equivalent"):
-        proved = time.time()
-        # A missing tool or proof file leaves the claim unbacked, so the row fails
-        proof = PROOFS / f"{row['id']}.eqy"
-        if shutil.which("eqy") and proof.exists():
-            code = run(["eqy", "-f", "-j", "2", str(proof), "-d", "build/eqy"], copy, log, timeout)
-        else:
-            code = None
-        result = "proved" if code == 0 else "unproved"
-        notes.append(f"equivalence {'proved' if code == 0 else 'not proved'} in "
-                     f"{time.time() - proved:.0f} s")
+    if result == "survived" and has_proof(row):
+        passed, note = proofs[row["id"]].result()
+        result = "proved" if passed else "unproved"
+        notes.append(note)
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
     return result, ", ".join(notes), line
@@ -301,7 +344,7 @@ def main():
     parser.add_argument("--units", default="",
                         help="units whose rows run, by commas or spaces; empty runs every row")
     parser.add_argument("--ids", default="", help="row ids to run, separated by commas or spaces")
-    parser.add_argument("--jobs", type=int, default=3, help="mutants run at once, at most 3")
+    parser.add_argument("--jobs", type=int, default=3, help="mutants run at once, at most 4")
     parser.add_argument("--build-jobs", type=int, default=2, help="make jobs of each build")
     parser.add_argument("--simulator", default="sim", choices=["sim", "verilator"],
                         help="simulator of the top-level builds (MUTANT_SIM)")
@@ -330,7 +373,7 @@ def main():
             failed = True
     chosen = [row for row in chosen if is_top(row) == bool(split_test(row)[1])]
 
-    jobs = max(1, min(args.jobs, 3))
+    jobs = max(1, min(args.jobs, 4))
     WORK.mkdir(parents=True, exist_ok=True)
     copy_tree(SNAPSHOT, ROOT)
     started = time.time()
@@ -343,11 +386,14 @@ def main():
         names_of.setdefault(split_test(row)[0], set()).update(split_test(row)[1])
     order = sorted(names_of, key=start_order)
     removed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    proved = [row for row in chosen if has_proof(row)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(proved))) as proof_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        proofs = {row["id"]: proof_pool.submit(prove, row, args.timeout) for row in proved}
         baselines = {pool.submit(baseline, key, sorted(names_of[key]), args.timeout,
                                  args.build_jobs): key for key in order}
         ordered = sorted(chosen, key=lambda row: start_order(split_test(row)[0]))
-        futures = {pool.submit(run_row, row, args.timeout, args.keep, args.build_jobs): row
+        futures = {pool.submit(run_row, row, args.timeout, args.keep, args.build_jobs, proofs): row
                    for row in ordered}
         passing = set()
         for future in concurrent.futures.as_completed(baselines):
