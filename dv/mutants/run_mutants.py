@@ -36,7 +36,7 @@ KNOWN = {"known"}
 TOP_CONFIGS = {"test-top-lite": "lite", "test-top-full": "full"}
 CACHE = WORK / "ccache"
 
-# Benches whose builds take longest, so their rows start first
+# Benches whose builds take longest, so their baselines start first and their rows last
 SLOW_TARGETS = {"test-core"}
 
 # Unit benches in the copies are built without coverage counters, which the table does
@@ -152,6 +152,14 @@ def split_test(row):
 def start_order(target):
     """Longest builds start first: the decode core's bench, then the top level."""
     return 0 if target in SLOW_TARGETS else 1 if target in TOP_CONFIGS else 2
+
+
+def row_order(row):
+    """Top-level rows first, then the unit rows, the decode core's last. A unit row waits
+    for its baseline, whose objects the cache then holds, so it starts once that is likely
+    done."""
+    target = split_test(row)[0]
+    return 0 if target in TOP_CONFIGS else 2 if target in SLOW_TARGETS else 1
 
 
 def is_top(row):
@@ -272,8 +280,11 @@ def prove(row, timeout):
     return passed, f"equivalence {'proved' if passed else 'not proved'} in {time.time() - started:.0f} s"
 
 
-def run_row(row, timeout, keep, build_jobs, proofs):
+def run_row(row, timeout, keep, build_jobs, proofs, baselines):
     """Applies one row to its own copy and runs its test; returns the result and a note."""
+    target, names = split_test(row)
+    if target not in TOP_CONFIGS:
+        concurrent.futures.wait([future for future, key in baselines.items() if key == target])
     copy = WORK / row["id"]
     log = WORK / f"{row['id']}.log"
     log.unlink(missing_ok=True)
@@ -285,7 +296,6 @@ def run_row(row, timeout, keep, build_jobs, proofs):
     notes = [] if line == int(row["line"]) else [f"applied at line {line}"]
     started = time.time()
 
-    target, names = split_test(row)
     if target in TOP_CONFIGS:
         build, run_test = top_steps(TOP_CONFIGS[target], names, build_jobs)
     else:
@@ -392,8 +402,9 @@ def main():
         proofs = {row["id"]: proof_pool.submit(prove, row, args.timeout) for row in proved}
         baselines = {pool.submit(baseline, key, sorted(names_of[key]), args.timeout,
                                  args.build_jobs): key for key in order}
-        ordered = sorted(chosen, key=lambda row: start_order(split_test(row)[0]))
-        futures = {pool.submit(run_row, row, args.timeout, args.keep, args.build_jobs, proofs): row
+        ordered = sorted(chosen, key=row_order)
+        futures = {pool.submit(run_row, row, args.timeout, args.keep, args.build_jobs, proofs,
+                               baselines): row
                    for row in ordered}
         passing = set()
         for future in concurrent.futures.as_completed(baselines):
