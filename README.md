@@ -109,6 +109,6 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
 | Layout | Only `dsn_bch_decoder`, `dsn_rx_aligner` and `dsn_rx_deframer` have been routed clean (`make pnr`). The other units have not been laid out since the decode core's timing changed, and gate-level simulation and equivalence of routed netlists have not been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
-| CI time | CI runs the proofs and the mutant table beside the tests. A full CI run of this state was not timed to its end; the parts took about 24 minutes for the top-level tests and 23 minutes for the mutant table on a loaded machine, so CI is above the half hour aimed at. |
+| CI time | The last full CI run before the present scheme took 3,689 s (`.ci/run`), above the half hour aimed at. CI now starts the proofs and the mutant table first, lints and elaborates both builds at once, runs every test suite at once with the top-level tests three at a time on each build, builds unit mutants without coverage through ccache after their baseline, and starts the mutants' equivalence proofs with the table. A full run of this scheme has not been timed to its end. Under a load average of about 40 on the 8-core machine, lint and elaboration took 914 s (194 s of processor time) and the m20 proof 1,933 s (1,385 s of processor time); a top-level mutant then built in 6 to 13 s and a decoder mutant in 14 to 35 s. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
 | Model scope | The model does not describe the overrun, DEC_ACTIVE, the interrupts or the error inserter. |
