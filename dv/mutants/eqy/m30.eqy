@@ -37,4 +37,9 @@ depth 1
 
 [strategy reset]
 use sby
+engine abc pdr
+timeout 600
+
+[strategy reset_generalized]
+use sby
 engine abc pdr -n -c
