@@ -265,10 +265,11 @@ def prove(row, timeout):
     copy = WORK / f"{row['id']}-proof"
     log = WORK / f"{row['id']}-proof.log"
     log.unlink(missing_ok=True)
-    proof = PROOFS / f"{row['id']}.eqy"
+    # The proof file is taken from the snapshot too, like the design it reads
+    proof = SNAPSHOT / PROOFS.relative_to(ROOT) / f"{row['id']}.eqy"
     started = time.time()
     if not shutil.which("eqy") or not proof.exists():
-        return False, f"no eqy or no {proof.relative_to(ROOT)}"
+        return False, f"no eqy or no {proof.relative_to(SNAPSHOT)}"
     copy_tree(copy)
     state, _ = apply(copy, row)
     if state != "applied":
