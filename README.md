@@ -81,7 +81,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
 | Coverage | 90% of lines and branches, every cover point | 93.9% of lines and 98.6% of branches merged over the unit benches and both builds; 42 of 46 cover points hit, 4 listed as known gaps | `make coverage` |
 | Formal | invariants proved at small size | 8 proofs and 2 simulation runs pass (component decoder, reset synchronizer, client FIFO, window departure timing); the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 proved equivalent with eqy, m28 and m32 waived (reset values only), m30 a known survivor | `make mutants` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), m34 a known survivor (a branch that no build elaborates). In the last run of the whole table the m30 proof stopped on an ABC assertion, and m30 then passed alone with the proof in its present form | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed: worst slack -150 ps, total -9,127 ps, all in the flip router (`level_q` to `upd_q`); 2,745,442 cells, 417,221 registers, 462,092 µm² for the full build | `make synth` |
 
@@ -104,7 +104,7 @@ runner fails on any other failure and on a listed test that passes.
 | Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
 | Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
 | Cover points not reached | Four cover points have no hit (`dv/cover/known_gaps.txt`): a top-level overrun and its interrupt, a sequence still issuing at the next period start, and a veto of a row-side flip into a frozen block. |
-| Mutant m30 | It changes only the reset value of the transmit overhead's chain register and survives; its equivalence proof is not finished, so it stays a known survivor. Two other reset-value mutants are waived and m20 is proved equivalent with eqy. |
+| Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L from 64 to 127 (unbounded, `make formal`). Proofs of one store update queue, the whole store at the formal size and the window flip queue passed on earlier RTL, but their wrappers predate the store's clock gates and new queue ports and the window's staircase flip count, so they do not build now and stand in `make formal-slow`, failing. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
 | Layout | Only `dsn_bch_decoder`, `dsn_rx_aligner` and `dsn_rx_deframer` have been routed clean (`make pnr`). The other units have not been laid out since the decode core's timing changed, and gate-level simulation and equivalence of routed netlists have not been run. |
