@@ -352,7 +352,7 @@ least once over the merged data.
      - ``early_departure``
    * - ``c_overrun``
      - A period's sequence abandoned (event to the monitor)
-     - none
+     - ``overrun_one_lane``
    * - ``c_underrun_fill``
      - A fill word placed after the client has sent data
      - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
@@ -373,7 +373,7 @@ least once over the merged data.
      - ``signal_degrade``
    * - ``c_irq_overrun``
      - Interrupt cause 5, overrun
-     - none
+     - ``overrun_one_lane``
    * - ``c_irq_early_departure``
      - Interrupt cause 6, early departure
      - ``early_departure``
@@ -427,7 +427,7 @@ least once over the merged data.
      - ``fas_errors_operating_point``, ``loop_ber4.5e-3_full``, ``loop_ber4.5e-3_gapped``, core bench
    * - ``c_overrun_issue_end``
      - Issue stopped at T_ISSUE with groups left
-     - core bench
+     - ``overrun_one_lane``, core bench
    * - ``c_overrun_period_start``
      - Sequence still running at the next period start
      - none
@@ -473,10 +473,21 @@ least once over the merged data.
 
 ``make coverage`` measured 93.9% of lines and 98.6% of branches over all runs
 (full build 93.6% and 95.4%, lite build 94.4% and 95.8%, unit benches 99.8%
-and 100%), with 42 of the 46 cover points hit. ``c_overrun``,
-``c_irq_overrun`` and ``c_overrun_period_start`` are not hit at the top
-level. The core bench reaches an overrun only by holding the window memory's
-flip ready low, which the memory never does in the design, and the
-``overrun`` probe (eight passes at BER 7e-3, not in CI) brought none.
-``c_veto_block_row`` was hit by no test. ``make coverage`` fails on these four
-points until a test reaches them.
+and 100%), with 42 of the 46 cover points hit. That run predates the overrun
+tests. ``overrun_one_lane`` has since reached ``c_overrun``,
+``c_irq_overrun`` and ``c_overrun_issue_end`` in its own run on the full
+build, and ``make coverage`` has not been run again.
+
+The overrun tests put three errors into every second or third row of one
+block, all in columns that are multiples of 16. Every row component is then
+corrected with flips whose crossing updates all go to lane 0 of the next set,
+so one store lane takes a few hundred updates while the rest of the sequence
+waits. At BER 2e-3 with every second row this leaves groups to issue at
+T_ISSUE, and the period is abandoned. On a clean line with every third row
+(``one_lane_clean``) the lane is still draining at the next period start. That
+is ``c_overrun_period_start``, but the scheduler's assertion
+``sequence_ends_a`` stops the run in the same cycle, so the hit is not
+recorded and the test is a known issue. ``c_veto_block_row`` is hit by no
+test, and we found no stimulus within the specification that reaches it
+(``dv/cover/known_gaps.txt`` gives the reason). ``make coverage`` fails on
+these two points until a test reaches them.

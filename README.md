@@ -103,7 +103,9 @@ runner fails on any other failure and on a listed test that passes.
 | Cycle of an early departure | `early_departure`: every early word has the model's data and flags but leaves two cycles after the model's cycle. The specification gives no cycle for an early departure, so it has to settle which side is right. |
 | Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
 | Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
-| Cover points not reached | Four cover points have no hit (`dv/cover/known_gaps.txt`): a top-level overrun and its interrupt, a sequence still issuing at the next period start, and a veto of a row-side flip into a frozen block. |
+| Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which `one_lane_clean` reaches but the scheduler's assertion stops, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
+| Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The sequence is still draining at the next period start and the scheduler's assertion `sequence_ends_a` stops the run. With assertions off the design counts one overrun and matches the model word for word. |
+| Smallest L on a gapped line | `latency_min_gapped`: at L 1,024 and two valid words in three, blocks that are complete in time but frozen at the period start are protected with row flags in the model, while the design flags all their words unprotected and counts no uncorrectable row. |
 | Mutant m30 | It changes only the reset value of the transmit overhead's chain register and survives; its equivalence proof is not finished, so it stays a known survivor. Two other reset-value mutants are waived and m20 is proved equivalent with eqy. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L from 64 to 127 (unbounded, `make formal`). Proofs of one store update queue, the whole store at the formal size and the window flip queue passed on earlier RTL, but their wrappers predate the store's clock gates and new queue ports and the window's staircase flip count, so they do not build now and stand in `make formal-slow`, failing. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
@@ -111,4 +113,4 @@ runner fails on any other failure and on a listed test that passes.
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
 | CI time | CI runs the proofs and the mutant table beside the tests. A full CI run of this state was not timed to its end; the parts took about 24 minutes for the top-level tests and 23 minutes for the mutant table on a loaded machine, so CI is above the half hour aimed at. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
-| Model scope | The model does not describe the overrun, DEC_ACTIVE, the interrupts or the error inserter. |
+| Model scope | The model does not describe the overrun schedule, DEC_ACTIVE or the error inserter. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. |
