@@ -167,7 +167,6 @@ void test_overrun(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rule.latency_errors()));
 }
 
-
 // TX_RESET and RX_RESET written together under traffic reset both datapaths and nothing
 // else. The client holds a word across the release, so it is taken in the first ready
 // cycle, and the first APB access follows the release write at once.
