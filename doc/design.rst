@@ -484,10 +484,11 @@ corrected with flips whose crossing updates all go to lane 0 of the next set,
 so one store lane takes a few hundred updates while the rest of the sequence
 waits. At BER 2e-3 with every second row this leaves groups to issue at
 T_ISSUE, and the period is abandoned. On a clean line with every third row
-(``one_lane_clean``) the lane is still draining at the next period start. That
-is ``c_overrun_period_start``, but the scheduler's assertion
-``sequence_ends_a`` stops the run in the same cycle, so the hit is not
-recorded and the test is a known issue. ``c_veto_block_row`` is hit by no
-test, and we found no stimulus within the specification that reaches it
-(``dv/cover/known_gaps.txt`` gives the reason). ``make coverage`` fails on
-these two points until a test reaches them.
+(``one_lane_clean``) the scheduler's assertion ``sequence_ends_a`` stops the
+run 497 cycles after the period's first word entered the receive line, so the
+test is a known issue. The assertion appears to require every sequence to end
+about T_SCHED into its period, so no passing run seems able to reach
+``c_overrun_period_start``, and ``c_veto_block_row`` is reached by no stimulus
+within the specification that we found (``dv/cover/known_gaps.txt`` gives both
+reasons). ``make coverage`` fails on these two points until a test reaches
+them.
