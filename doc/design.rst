@@ -337,10 +337,10 @@ least once over the merged data.
      - ``reset_rst_n_traffic``
    * - ``c_tx_reset_traffic``
      - CTRL.TX_RESET taking hold under transmit traffic
-     - ``mf_jump``, ``regs_first_access``, ``reset_tx_traffic``
+     - ``mf_jump``, ``regs_first_access``, ``reset_soft_both``, ``reset_tx_traffic``
    * - ``c_rx_reset_traffic``
      - CTRL.RX_RESET taking hold under receive traffic
-     - ``reset_rx_traffic``
+     - ``reset_rx_traffic``, ``reset_soft_both``
    * - ``c_apb_read_error``
      - A read outside the map answered with pslverr_o
      - ``regs_pslverr``
