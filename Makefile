@@ -35,6 +35,7 @@ include dv/unit/bch/unit.mk
 include dv/unit/rs/unit.mk
 include dv/unit/core/unit.mk
 include dv/tb/tb.mk
+include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 

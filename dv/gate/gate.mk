@@ -1,0 +1,97 @@
+# Gate-level simulation of the synthesized top, outside CI like make pnr
+
+# The netlist is the one make synth assembles: the glue netlist of the top and the unit
+# netlists that units.txt names, whose relative paths start at GATE_ROOT. The RTL that
+# stands in for units in the testbench builds comes from GATE_RTL_ROOT, which must be the
+# tree the netlist was synthesized from.
+GATE_BUILD    := $(BUILD)/gate
+GATE_NETLIST  ?= $(SYN_BUILD)/$(TOP)
+GATE_ROOT     ?= .
+GATE_RTL_ROOT ?= .
+GATE_TEST     ?= loop_ber0_full
+GATE_TRAFFIC  ?= 1000
+GATE_SEED     ?= 1
+# Address space limit of each build and run, in kB, and the command that reports the
+# peak resident memory of each. The testbench build reserves about five times the memory
+# it uses, so the limit is well above the resident peaks.
+GATE_MEMORY   ?= 20000000
+GATE_TIME     ?= /usr/bin/time -f '%e s wall, %M kB peak'
+
+GATE_GLUE      = $(abspath $(GATE_NETLIST)/glue/$(TOP).v)
+GATE_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS     = $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_MACROS   := $(abspath rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram7_256x32.sv)
+
+# The whole netlist does not fit in memory in one testbench build, so the top-level test
+# runs once for each part below. A part takes the glue netlist and the netlists of its
+# units, and RTL for the other units. Every unit of units.txt must be in exactly one part.
+GATE_ALL_PARTS := misc scheduler memory store arrival encoder rsdecoder
+GATE_PARTS     ?= $(GATE_ALL_PARTS)
+GATE_UNITS_misc      := dsn_bch_decoder dsn_tx_framer dsn_rs_encoder dsn_rx_deframer dsn_rx_aligner
+GATE_UNITS_scheduler := dsn_window_scheduler
+GATE_UNITS_memory    := dsn_window_memory
+GATE_UNITS_store     := dsn_syndrome_store
+GATE_UNITS_arrival   := dsn_sc_arrival
+GATE_UNITS_encoder   := dsn_sc_encoder
+GATE_UNITS_rsdecoder := dsn_rs_decoder
+
+# Parameters that the top gives a unit, for a unit built from RTL
+GATE_PARAMS = $(foreach unit,$(SYN_UNITS),$(foreach setting,$(SYN_PARAMS_$(unit)),$(unit):$(setting)))
+
+gate_timed = start=$$(date +%s); $(2); status=$$?; echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
+
+.PHONY: gate-sim gate-netlist gate-reset $(addprefix gate-test-,$(GATE_ALL_PARTS))
+
+gate-sim: gate-netlist
+	@status=0; \
+	for target in gate-reset $(addprefix gate-test-,$(GATE_PARTS)); do \
+	  $(MAKE) --no-print-directory $$target || { status=1; echo "gate-sim: $$target failed"; }; \
+	done; \
+	for unit in $(foreach part,$(filter-out $(GATE_PARTS),$(GATE_ALL_PARTS)),$(GATE_UNITS_$(part))); do \
+	  echo "gate-sim: $$unit ran in the reset check only, not in a testbench run"; \
+	done; \
+	if [ $$status = 0 ]; then echo "gate-sim: passed"; else echo "gate-sim: failed"; fi; exit $$status
+
+# Fails plainly on a missing netlist, unit netlist or cell model
+gate-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "gate-sim: FLOW_HOME is not set"; exit 1; }
+	@for file in $(GATE_CELLS); do test -f $$file || { echo "gate-sim: no cell models $$file"; exit 1; }; done
+	@test -f $(GATE_GLUE) || { echo "gate-sim: no netlist $(GATE_GLUE), run make synth"; exit 1; }
+	@test -f $(GATE_NETLIST)/units.txt || { echo "gate-sim: no unit list $(GATE_NETLIST)/units.txt"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	@: > $(GATE_BUILD)/units.txt; \
+	for path in $$(cat $(GATE_NETLIST)/units.txt); do \
+	  case $$path in /*) ;; *) path=$(abspath $(GATE_ROOT))/$$path ;; esac; \
+	  test -f $$path || { echo "gate-sim: no unit netlist $$path"; exit 1; }; \
+	  echo $$path >> $(GATE_BUILD)/units.txt; \
+	done; \
+	for unit in $$(sed 's|.*/||; s|\.v$$||' $(GATE_BUILD)/units.txt); do \
+	  parts=0; for taken in $(foreach part,$(GATE_ALL_PARTS),$(GATE_UNITS_$(part))); do \
+	    [ $$taken = $$unit ] && parts=$$((parts + 1)); done; \
+	  [ $$parts = 1 ] || { echo "gate-sim: unit $$unit is in $$parts parts, not one"; exit 1; }; \
+	done
+	@echo "gate-sim: netlist $(GATE_GLUE) with $$(wc -l < $(GATE_BUILD)/units.txt) unit netlists"
+
+# Whole netlist from an unknown state, with the cells' timing off
+gate-reset: gate-netlist
+	rm -rf $(GATE_BUILD)/reset
+	mkdir -p $(GATE_BUILD)/reset
+	printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) $(GATE_GLUE) > $(GATE_BUILD)/reset/files.f
+	cat $(GATE_BUILD)/units.txt >> $(GATE_BUILD)/reset/files.f
+	echo $(abspath dv/gate/dsn_gate_reset_tb.sv) >> $(GATE_BUILD)/reset/files.f
+	@ulimit -v $(GATE_MEMORY); cd $(GATE_BUILD)/reset && \
+	$(call gate_timed,reset check,($(call gate_reset_run,files.f,$(GATE_SEED),$(GATE_TRAFFIC)) \
+	  > reset.log 2>&1; status=$$?; cat reset.log; exit $$status))
+	@grep -q '^gate reset: passed$$' $(GATE_BUILD)/reset/reset.log || { echo "gate-reset: no pass line"; exit 1; }
+
+# One top-level test on the part's netlists, and the closing line of exactly one pass
+$(addprefix gate-test-,$(GATE_ALL_PARTS)): gate-test-%: gate-netlist
+	rm -rf $(GATE_BUILD)/$*
+	dv/gate/gate_files.sh $(GATE_BUILD)/$* $(GATE_RTL_ROOT) $(GATE_GLUE) $(GATE_BUILD)/units.txt \
+	  "$(GATE_UNITS_$*)" $(GATE_PARAMS)
+	printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) >> $(GATE_BUILD)/$*/files.f
+	@ulimit -v $(GATE_MEMORY); $(call gate_timed,$* build,$(call gate_tb_build,$(GATE_BUILD)/$*,files.f))
+	@ulimit -v $(GATE_MEMORY); \
+	$(call gate_timed,$* run,($(GATE_TIME) $(GATE_BUILD)/$*/Vdsn_fec $(GATE_TEST) --seed $(GATE_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) | tee $(GATE_BUILD)/$*/test.log; exit $${PIPESTATUS[0]}))
+	@grep -q '^1 passed, 0 failed$$' $(GATE_BUILD)/$*/test.log || { echo "gate-test-$*: no pass line"; exit 1; }
