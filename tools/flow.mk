@@ -226,3 +226,4 @@ sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
 
 # Top-level testbench in the simulator
 include tools/sim.mk
+include tools/gate.mk
