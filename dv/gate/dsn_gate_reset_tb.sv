@@ -191,8 +191,8 @@ module dsn_gate_reset_tb;
     end
 
     $display(
-        "gate reset: control outputs known from cycle %0d on, checked to cycle %0d, %0d errors",
-        last_unknown + 1, cycle, errors);
+        "gate reset: control outputs last unknown in cycle %0d, checked to cycle %0d, %0d errors",
+        last_unknown, cycle, errors);
     $display("gate reset: %0d line words looped back, %0d receive client words", line_words,
              client_words);
     if (errors != 0) $fatal(1, "gate reset: failed");

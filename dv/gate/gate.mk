@@ -40,7 +40,7 @@ GATE_PARAMS = $(foreach unit,$(SYN_UNITS),$(foreach setting,$(SYN_PARAMS_$(unit)
 
 gate_timed = start=$$(date +%s); $(2); status=$$?; echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
 
-.PHONY: gate-sim gate-netlist gate-reset $(addprefix gate-test-,$(GATE_ALL_PARTS))
+.PHONY: gate-sim gate-netlist gate-reset gate-reset-rtl $(addprefix gate-test-,$(GATE_ALL_PARTS))
 
 gate-sim: gate-netlist
 	@status=0; \
@@ -83,6 +83,17 @@ gate-reset: gate-netlist
 	$(call gate_timed,reset check,($(call gate_reset_run,files.f,$(GATE_SEED),$(GATE_TRAFFIC)) \
 	  > reset.log 2>&1; status=$$?; cat reset.log; exit $$status))
 	@grep -q '^gate reset: passed$$' $(GATE_BUILD)/reset/reset.log || { echo "gate-reset: no pass line"; exit 1; }
+
+# The same check on the RTL of GATE_RTL_ROOT, to tell the netlist's unknowns from the
+# design's. It is not part of make gate-sim.
+gate-reset-rtl:
+	rm -rf $(GATE_BUILD)/reset_rtl
+	mkdir -p $(GATE_BUILD)/reset_rtl
+	@ulimit -v $(GATE_MEMORY); cd $(GATE_RTL_ROOT) && \
+	$(call gate_timed,RTL reset check,($(call gate_reset_run,rtl/dsn_fec.f $(abspath dv/gate/dsn_gate_reset_tb.sv),$(GATE_SEED),$(GATE_TRAFFIC)) \
+	  > $(abspath $(GATE_BUILD))/reset_rtl/reset.log 2>&1; status=$$?; \
+	  grep -v 'Time:' $(abspath $(GATE_BUILD))/reset_rtl/reset.log | sort | uniq -c | sort -rn | head -20; exit $$status))
+	@grep -q '^gate reset: passed$$' $(GATE_BUILD)/reset_rtl/reset.log || { echo "gate-reset-rtl: no pass line"; exit 1; }
 
 # One top-level test on the part's netlists, and the closing line of exactly one pass
 $(addprefix gate-test-,$(GATE_ALL_PARTS)): gate-test-%: gate-netlist
