@@ -336,6 +336,149 @@ missed by 284 ps, was closed by an intake register in front of each macro's
 queue and a queue held as columns, and the arrival-row path of the syndrome
 store by registering the routed rows.
 
+Gate-level simulation
+---------------------
+
+``make gate-sim`` simulates the netlist that ``make synth`` assembles in
+``build/syn_flow/dsn_fec``: the glue netlist of the top's own logic and the
+unit netlists that its ``units.txt`` names. The cells are the ASAP7 RVT
+models and ``empty.v`` of the flow scripts' platform (``verilog/stdcell``),
+and the macros are the models in ``rtl/macros``. The cells run without their
+timing, so this checks the function and the reset of the netlist, not its
+timing. Like ``make pnr``, it is not part of CI. It fails on an unknown
+control output after reset, a failing test, a run without its pass line, and
+a missing netlist, unit netlist or cell model file.
+
+The reset check (``dv/gate/dsn_gate_reset_tb.sv``) runs the whole netlist in
+four states with no random start value, so every register and every macro
+word starts unknown. ``rst_n`` is low from time zero for four clock cycles,
+as in the top-level testbench. The specification sets no minimum, because
+the assertion is asynchronous. The block leaves reset at the second rising
+edge after ``rst_n`` rises, and from that edge on the testbench checks in
+every cycle that the control outputs are known: ``rx_client_tvalid_o``,
+``rx_client_tlast_o``, ``rx_client_tuser_o``, ``tx_client_tready_o``,
+``tx_line_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. In the first
+cycle after reset it reads ID, which must return 0xD5EC0100 without an
+error, and then BUILD, which must be known. After that the transmit line is
+looped back to the receive line with random client words for
+``GATE_TRAFFIC`` cycles (1,000 by default), so that the control outputs are
+also checked while the datapaths run on macros that started unknown.
+
+The top-level test is the C++ testbench of ``dv/tb``, built as for
+``make test-top-sim`` but without the queue probe (``TB_NO_SCOPE_TABLE``),
+which reads internal scopes that a netlist does not have. It runs
+``GATE_TEST``, by default ``loop_ber0_full`` (30 frames from the client
+through the transmitter and the line into the receiver at one word a cycle,
+with every client word compared with the model). One testbench build of the
+whole netlist would need about 20 GB by the estimate below, more than our
+shared 24 GB machine can give one job, so the test runs once for each of
+seven parts (``GATE_PARTS``). A part takes the glue
+netlist, the netlists of its own units and the RTL of the other units, and
+every unit netlist is in exactly one part. A unit built from RTL gets the
+parameters that the top gives it (``SYN_PARAMS_NAME``, so
+``OUTSTANDING=32`` for the scheduler) from a copy of its source in the
+build folder, because the glue netlist instantiates it without parameters.
+``GATE_RTL_ROOT`` names the tree whose RTL fills the parts, which must be
+the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
+``GATE_ROOT`` can point at a netlist that another tree made.
+
+The runs below took the netlist of the full build whose synthesis figures
+are given above (2,745,442 cells), made from the tree of commit 368b8b0,
+with the RTL of that commit in the parts. That RTL differs from this release
+only in the scheduler's slot eviction after a flush. The machine was shared
+and heavily loaded (a load of about 45 on 8 cores), so the times are long
+and vary. Peaks are resident memory. Each part ran ``loop_ber0_full`` with
+seed 1, 10,751 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Build
+     - Run
+     - Result
+   * - Reset check
+     - Whole top
+     - 509 s and 4.7 GB with the run
+     - 1,068 cycles
+     - Fails: ``rx_client_tvalid_o``, ``rx_client_tlast_o`` and
+       ``rx_client_tuser_o`` are unknown from cycle 313 to the end
+       (711 cycles). The other control outputs are known in every
+       checked cycle, and ID reads 0xD5EC0100.
+   * - Part ``misc``
+     - Sixteen component decoders, transmit framer, RS encoder, deframer
+       and aligner (364,957 cells)
+     - 55 s
+     - 43 cycles/s
+     - Pass
+   * - Part ``scheduler``
+     - Window scheduler (421,166 cells)
+     - 385 s, 4.2 GB
+     - 47 cycles/s, 1.9 GB
+     - Pass
+   * - Part ``memory``
+     - Window memory (374,828 cells)
+     - 169 s, 3.0 GB
+     - 8 cycles/s, 1.3 GB
+     - Pass
+   * - Part ``arrival``
+     - Arrival syndromes (270,785 cells)
+     - 191 s, 2.4 GB
+     - 4 cycles/s, 0.8 GB
+     - Pass
+   * - Part ``encoder``
+     - Staircase encoder (231,946 cells)
+     - 178 s, 2.3 GB
+     - 4 cycles/s, 0.7 GB
+     - Pass
+   * - Part ``rsdecoder``
+     - RS decoder (267,373 cells)
+     - 263 s, 2.2 GB
+     - 5 cycles/s, 0.7 GB
+     - Pass
+   * - Part ``store``
+     - Syndrome store (795,424 cells)
+     - Stopped after 120 s at 6.2 GB
+     - Not run
+     - Not run. The simulator could not write the built model under the
+       20 GB address space limit. An earlier try stopped at 3.6 GB when
+       the shared machine ran out of memory.
+
+The reset check fails in the receive aligner. Its output word, ``valid``
+included, becomes unknown in cycle 294, when the aligner first confirms the
+frame, although every transmit line word looped back to it up to then is
+known. The deframer's outputs follow. The same testbench on the RTL
+(``make gate-reset-rtl``) keeps every control output known from the start of
+reset to the end, and the aligner's output word was known in every cycle
+from 290 to 330, where we printed it. So the unknown comes
+from the aligner's netlist, either from a register without reset whose value
+the synthesized gates pass on where the RTL's ``if`` hides it, or from gate
+logic that is more pessimistic about unknowns than the hardware. With the
+netlist's registers started at random values instead, and the macros still
+unknown,
+the check passed to cycle 368, so the unknown comes from a register without
+reset and not from a macro. The aligner's netlist also passed the top-level
+test from a random start (part ``misc``). The register and the gate that
+passes its unknown on have not been found, so the failure stands in the
+known issues. An earlier form of the check, with random words on the
+receive line that never gave a frame, passed on the whole netlist
+(268 cycles).
+
+The RTL run shows two more things from an unknown start. ``gate_holds_a`` of
+``dsn_store_lane`` fails in every cycle, because it compares syndrome state
+that has no reset (an unknown never equals itself in four states), and
+``a_cycles_count`` of ``dsn_perf_monitor`` fails once just after reset. The
+CI tests start from random values, where neither fires.
+
+A testbench build of the whole netlist was not tried. Builds of single
+units with the simulator and a small harness of our own took 0.54 GB for 76,000 cells, 1.95 GB for 232,000
+and 3.0 GB for 421,000, about 7 kB a cell, which gives about 20 GB for the
+2.7 million cells of the top. Under an address space limit of 10 GB, parts
+of 375,000 to 796,000 cells stopped at 3.0 to 5.8 GB resident, because the
+build reserves far more address space than it uses, so ``GATE_MEMORY`` is
+20 GB.
+
 What was not run
 ----------------
 
@@ -361,4 +504,8 @@ What was not run
   hold buffers. The other six units were not laid out. These layouts were
   made before the later RTL changes and were not repeated.
 - ``make equiv`` was run on the three routed units only.
-- No gate-level simulation of a netlist was run.
+- Gate-level simulation ran on the synthesized netlist only, not on routed
+  netlists, and without timing. The top-level test ran on six of the seven
+  parts, with RTL for the units outside each part, never on the whole
+  netlist at once, and only at BER 0. The syndrome store's netlist ran in
+  the reset check only.
