@@ -9,6 +9,7 @@ GATE_NETLIST  ?= $(SYN_BUILD)/$(TOP)
 GATE_ROOT     ?= .
 GATE_RTL_ROOT ?= .
 GATE_TEST     ?= loop_ber0_full
+GATE_SCALE    ?= 1
 GATE_TRAFFIC  ?= 1000
 GATE_SEED     ?= 1
 # Address space limit of each build and run, in kB, and the command that reports the
@@ -103,6 +104,6 @@ $(addprefix gate-test-,$(GATE_ALL_PARTS)): gate-test-%: gate-netlist
 	printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) >> $(GATE_BUILD)/$*/files.f
 	@ulimit -v $(GATE_MEMORY); $(call gate_timed,$* build,$(call gate_tb_build,$(GATE_BUILD)/$*,files.f))
 	@ulimit -v $(GATE_MEMORY); \
-	$(call gate_timed,$* run,($(GATE_TIME) $(GATE_BUILD)/$*/Vdsn_fec $(GATE_TEST) --seed $(GATE_SEED) \
+	$(call gate_timed,$* run,($(GATE_TIME) $(GATE_BUILD)/$*/Vdsn_fec $(GATE_TEST) --seed $(GATE_SEED) --scale $(GATE_SCALE) \
 	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) | tee $(GATE_BUILD)/$*/test.log; exit $${PIPESTATUS[0]}))
 	@grep -q '^1 passed, 0 failed$$' $(GATE_BUILD)/$*/test.log || { echo "gate-test-$*: no pass line"; exit 1; }
