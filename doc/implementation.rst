@@ -388,7 +388,11 @@ with the RTL of that commit in the parts. That RTL differs from this release
 only in the scheduler's slot eviction after a flush. The machine was shared
 and heavily loaded (a load of about 45 on 8 cores), so the times are long
 and vary. Peaks are resident memory. Each part ran ``loop_ber0_full`` with
-seed 1, 10,751 cycles.
+seed 1, 10,751 cycles, and each compared 6,664 receive client words with
+the model without a difference. A first run of the store's part at half
+length (``GATE_SCALE=0.5``) compared 3,094 words without a difference but
+failed the test's own check for words after the warm-up, which that length
+does not reach. Its binary then passed at full length.
 
 .. list-table::
    :header-rows: 1
@@ -439,11 +443,9 @@ seed 1, 10,751 cycles.
      - Pass
    * - Part ``store``
      - Syndrome store (795,424 cells)
-     - Stopped after 120 s at 6.2 GB
-     - Not run
-     - Not run. The simulator could not write the built model under the
-       20 GB address space limit. An earlier try stopped at 3.6 GB when
-       the shared machine ran out of memory.
+     - 204 s, 6.3 GB
+     - 55 cycles/s, 4.3 GB
+     - Pass
 
 The reset check fails in the receive aligner. Its output word, ``valid``
 included, becomes unknown in cycle 294, when the aligner first confirms the
@@ -476,8 +478,9 @@ units with the simulator and a small harness of our own took 0.54 GB for 76,000 
 and 3.0 GB for 421,000, about 7 kB a cell, which gives about 20 GB for the
 2.7 million cells of the top. Under an address space limit of 10 GB, parts
 of 375,000 to 796,000 cells stopped at 3.0 to 5.8 GB resident, because the
-build reserves far more address space than it uses, so ``GATE_MEMORY`` is
-20 GB.
+build reserves far more address space than it uses. The store's part
+stopped in the same way under 20 GB and built under 40 GB, so
+``GATE_MEMORY`` is 40 GB.
 
 What was not run
 ----------------
@@ -505,7 +508,6 @@ What was not run
   made before the later RTL changes and were not repeated.
 - ``make equiv`` was run on the three routed units only.
 - Gate-level simulation ran on the synthesized netlist only, not on routed
-  netlists, and without timing. The top-level test ran on six of the seven
+  netlists, and without timing. The top-level test ran on each of the seven
   parts, with RTL for the units outside each part, never on the whole
-  netlist at once, and only at BER 0. The syndrome store's netlist ran in
-  the reset check only.
+  netlist at once, and only at BER 0.

@@ -15,7 +15,7 @@ GATE_SEED     ?= 1
 # Address space limit of each build and run, in kB, and the command that reports the
 # peak resident memory of each. The testbench build reserves about five times the memory
 # it uses, so the limit is well above the resident peaks.
-GATE_MEMORY   ?= 20000000
+GATE_MEMORY   ?= 40000000
 GATE_TIME     ?= /usr/bin/time -f '%e s wall, %M kB peak'
 
 GATE_GLUE      = $(abspath $(GATE_NETLIST)/glue/$(TOP).v)

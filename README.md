@@ -84,7 +84,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Formal | invariants proved at small size | 8 proofs and 2 simulation runs pass (component decoder, reset synchronizer, client FIFO, window departure timing); the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 proved equivalent with eqy, m28 and m32 waived (reset values only), m30 a known survivor | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check on the whole netlist fails: the receive client outputs are unknown from cycle 313, after the aligner first confirms the frame (known issue); `loop_ber0_full` passes in six of seven builds that each take the glue netlist, some unit netlists and RTL for the other units; the syndrome store's build did not finish, so its netlist ran in the reset check only (known issue) | `make gate-sim` |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check on the whole netlist fails: the receive client outputs are unknown from cycle 313, after the aligner first confirms the frame (known issue); `loop_ber0_full` passes in each of seven builds that together take every unit netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed: worst slack -150 ps, total -9,127 ps, all in the flip router (`level_q` to `upd_q`); 2,745,442 cells, 417,221 registers, 462,092 µm² for the full build | `make synth` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
@@ -113,7 +113,7 @@ runner fails on any other failure and on a listed test that passes.
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
 | CI time | CI runs the proofs and the mutant table beside the tests. A full CI run of this state was not timed to its end; the parts took about 24 minutes for the top-level tests and 23 minutes for the mutant table on a loaded machine, so CI is above the half hour aimed at. |
 | Gate-level reset | `make gate-sim`: started from unknown state, the synthesized netlist leaves reset with every control output known, but once the receive aligner confirms the looped-back frame (cycle 294) its output word, valid included, goes unknown, and from cycle 313 so do `rx_client_tvalid_o`, `rx_client_tlast_o` and `rx_client_tuser_o`. The RTL under the same testbench stays known (`make gate-reset-rtl`), and the netlist with registers started at random values passes, so the unknown comes from a register without reset in the aligner. Which register it is, and whether its value matters in the hardware or only the gates pass the unknown on, has not been found. |
-| Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The syndrome store's part (795,424 cells) did not build: under a 20 GB address space limit the simulator could not write its model at 6.2 GB resident, and an earlier try was stopped when the shared machine ran out of memory. The netlist was synthesized before the last change to the scheduler's slot eviction. |
+| Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The netlist was synthesized before the last change to the scheduler's slot eviction. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
 | Model scope | The model does not describe the overrun, DEC_ACTIVE, the interrupts or the error inserter. |
