@@ -433,8 +433,9 @@ of them with ``tuser[1]`` set and ``tuser[2]`` clear, and ``STATUS`` bit 4 and
 ``RX_MODE`` bit 8 read 0 meanwhile. So a receiver that locks by vote onto a
 running stream delivers the rest of that multiframe undecoded, up to 255
 frames. In staircase mode the first block of the next multiframe is not
-protected either, because the block before it is not whole. A mode that
-becomes known starts no chain.
+decoded either, because the block before it is not whole, and protection
+returns as after a flush (see `The staircase window`_). A mode that becomes
+known starts no chain.
 
 A switch to staircase starts a chain. On receive, the first staircase block
 pairs with a known-zero block, so its set vetoes any flip in the older half.
@@ -466,17 +467,38 @@ changes no decode, because every flip of a period lands by *s* + T_SCHED -
 F_LEAD. It only decides what a flush finds frozen.
 
 **Live sets.** Set *k* - *d* is live in the period for *d* = 0, 1, 2, 3 when
-*B*\ :sub:`k-d` is protected and not frozen. Set *k* (*d* = 0) is live only
+*B*\ :sub:`k-d` is decoded and not frozen. Set *k* (*d* = 0) is live only
 if *B*\ :sub:`k` is complete by *s* + C_WAIT.
 
 A block is whole when all its words arrived in multiframe lock while the
-receive mode was staircase. A block is protected when it is whole, it is
+receive mode was staircase. A block is decoded when it is whole, it is
 complete earlier than F_LEAD cycles before its first word departs, and the
-block before it is whole or is the known-zero block of a chain start. A flush takes the protection from
-every block that is not frozen at that moment. So the first whole block after
-a flush is not protected. No decode changes its bits, because flips into it
-are vetoed, and its words are delivered flagged. The block after it is
-protected.
+block before it is whole or is the known-zero block of a chain start. A flush
+takes the decoding from every block that is not frozen at that moment. So the
+first whole block after a flush is not decoded, and no decode changes its
+bits, because flips into it are vetoed. The block after it is decoded.
+
+Decoding alone does not make a block's row flags trustworthy. The first
+decoded block after a flush pairs with a block that no row set has corrected,
+so some of its row components can only reach zero through a wrong decode, and
+the next blocks inherit part of that weakness until the decoding has caught
+up. A block is therefore protected only once the chain behind it has settled.
+
+* A decoded block is protected when the block before it is the known-zero
+  block of a chain start or is settled. This is decided when the block's row
+  flags are taken (see *Row flags* below).
+* A block is settled when it is protected, or when it is decoded and every
+  component of its row set is zero when it freezes.
+
+A chain start protects its first block at once. After a lock,
+and after a flush or a line stop, protection starts with the block after the
+first decoded block that freezes clean. For example, after a lock at a
+pre-FEC BER of 10⁻⁴ the partial block and the first whole block *W* are not
+decoded. *W* + 1 is decoded, but its rows whose column half holds an error of
+*W* keep a nonzero state, so it does not settle. *W* + 2 has its column half
+corrected by two sets and usually freezes clean, and then *W* + 3 is the first
+protected block. At the operating point the decoding needs many more blocks
+to catch up, and the words of all of them are flagged.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
 period start). Each pass decodes the live sets in the order *d* = 2, 0, 3, 1.
@@ -502,7 +524,8 @@ same, also when the G_MAX count runs out.
 **Vetoes.** A corrected result is vetoed whole, and proposes nothing, when any
 of its flips:
 
-* lands in a frozen block, an unprotected block or a known-zero block, or
+* lands in a frozen block, a block that is not decoded or a known-zero
+  block, or
 * has a crossing component in set *k* - 1, *k* - 2 or *k* - 3, or in set *k*
   from pass 2 on, whose state was zero at the start of the pass, and the pass
   is one of the first ``DEC_CFG.VETO_PASSES`` passes of the period.
@@ -606,18 +629,20 @@ bytes departs unprotected. The cases below show the rule at the default *L*.
   restart at the same position, and a far-end reset all flush the window.
   Blocks that are frozen at the flush have had all their decoding, so they
   keep their protection and row flags, and their words that are still in the
-  window leave unflagged. Every other block loses its protection, so its words
-  that depart after the flush are flagged. Words that departed before the
-  flush keep the flags they had.
+  window leave unflagged. Every other block loses its decoding and its
+  protection, so its words that depart after the flush are flagged. Words
+  that departed before the flush keep the flags they had. A loss of lock in
+  the middle of a decode therefore leaves no word unflagged that had less
+  than its full decoding.
 * Mode lock. The frames that arrive while the mode is unknown are flagged
   whole (see `Modes`_).
 * Line stop. When ``rx_line_valid_i`` stays low for a few thousand cycles,
   the block in mid-arrival starts to depart before it is complete. It is not
-  protected, so every word of it is flagged, also the words that arrive after
+  decoded, so every word of it is flagged, also the words that arrive after
   the stop. The blocks before it were complete and their decoding ended
   with the last period before the stop, so their words depart during the stop
   with their row flags and without the unprotected flag. The block after it is
-  protected.
+  decoded, and protection returns as after a flush.
 * RS mode. A frame row that was decoded before a flush keeps its corrections
   and flags.
 

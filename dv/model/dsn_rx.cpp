@@ -198,7 +198,9 @@ struct RxModel::Impl {
     bool complete = false;
     Mode mode = Mode::kStaircase;
     bool in_window = false;
-    bool is_protected = false;
+    bool decoded = false;            // takes flips and has a live set
+    bool is_protected = false;       // decided when its flags are taken
+    bool settled = false;
     bool flags_ready = false;
     std::vector<uint8_t> flags;
     bool chain_start = false;
@@ -256,7 +258,7 @@ struct RxModel::Impl {
         if (b.in_window) compute_flags(kv.first);
         continue;
       }
-      b.is_protected = false;
+      b.decoded = false;
       b.flags_ready = true;
       b.flags.assign(kBlockSize, 0);
     }
@@ -557,13 +559,13 @@ struct RxModel::Impl {
     const bool chain = staircase && g == chain_start_block;
     const bool previous_ok = chain || whole(g - 1);
     // A block whose words started leaving before it was complete was never
-    // decodable through its row set, so it stays unprotected
-    b.is_protected = whole(g) && previous_ok && !b.departed_early &&
-                     b.complete_arrival + cfg.f_lead < b.first_arrival + latency;
+    // decodable through its row set, so it is not decoded
+    b.decoded = whole(g) && previous_ok && !b.departed_early &&
+                b.complete_arrival + cfg.f_lead < b.first_arrival + latency;
     b.chain_start = chain;
     if (newest_added >= 0 && g != newest_added + 1) throw std::runtime_error("block order");
-    window.add_block(g, b.bits, chain, b.is_protected);
-    bool flips = b.is_protected;
+    window.add_block(g, b.bits, chain, b.decoded);
+    bool flips = b.decoded;
     window.set_flips_allowed(g, flips);
     // Study option only: the first whole block after a flush takes flips
     if (whole(g) && !previous_ok && cfg.first_block_column_flips) window.set_flips_allowed(g, true);
@@ -612,7 +614,7 @@ struct RxModel::Impl {
                   static_cast<long long>(k), newest_complete);
       for (int d = 0; d < 4; ++d) {
         auto it = blocks.find(k - d);
-        const bool live = it != blocks.end() && it->second.in_window && it->second.is_protected && !window.frozen(k - d) &&
+        const bool live = it != blocks.end() && it->second.in_window && it->second.decoded && !window.frozen(k - d) &&
                           (d > 0 || newest_complete);
         std::printf(" %d", live);
       }
@@ -641,8 +643,23 @@ struct RxModel::Impl {
     if (b.flags_ready) return;
     b.flags_ready = true;
     b.flags.assign(kBlockSize, 0);
-    if (!b.in_window || !b.is_protected) return;
-    b.flags = window.nonzero_components(g);
+    if (!b.in_window || !b.decoded) return;
+
+    // A decoded block is protected after a chain start or a settled block, and
+    // settles when it is protected or freezes with every row component zero
+    const std::vector<uint8_t> rows = window.nonzero_components(g);
+    bool clean = true;
+    for (uint8_t f : rows) clean &= f == 0;
+    bool after_settled = b.chain_start;
+    auto previous = blocks.find(g - 1);
+    if (!after_settled && previous != blocks.end()) {
+      compute_flags(g - 1);
+      after_settled = previous->second.settled;
+    }
+    b.is_protected = after_settled;
+    b.settled = after_settled || clean;
+    if (!b.is_protected) return;
+    b.flags = rows;
     for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
   }
 
@@ -791,11 +808,15 @@ struct RxModel::Impl {
         const int u = kSlotsPerFrame * f + s;
         const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
         auto it = blocks.find(g);
-        if (it == blocks.end() || !it->second.in_window || !it->second.is_protected) {
+        if (it == blocks.end() || !it->second.in_window || !it->second.decoded) {
           user |= kUserUnprotected;
           continue;
         }
         compute_flags(g);
+        if (!it->second.is_protected) {
+          user |= kUserUnprotected;
+          continue;
+        }
         if (it->second.flags[u % kBlockSize]) user |= kUserUncorrectable;
       }
     }

@@ -1011,8 +1011,9 @@ void test_link_realign() {
 }
 
 
-// After lock the first whole block is not protected: no flip lands in it and
-// its words are flagged. The block after it is protected.
+// After lock the first whole block is not decoded: no flip lands in it and its
+// words are flagged. The blocks after it are decoded, and protection starts after
+// the first of them that freezes clean, a few blocks on at 1e-3.
 void test_link_first_block() {
   RxConfig rc = staircase_config();
   Link link(rc, "first block");
@@ -1030,8 +1031,27 @@ void test_link_first_block() {
   };
   const int first_whole = d.first_frame < 0 ? -1 : (kSlotsPerFrame * d.first_frame + kBlockSize - 1) / kBlockSize;
 
-  bool flags_ok = d.first_frame >= 0 && d.order_ok;
-  uint64_t first_errors = 0, later_errors = 0, later_words = 0;
+  // The first block with an unflagged word; every word before it is flagged
+  int first_protected = -1;
+  {
+    int frame = d.first_frame - 1, word = 0;
+    for (const ClientOut& g : link.got) {
+      if (g.user & kUserFrameStart) {
+        ++frame;
+        word = 0;
+      }
+      if (frame < 0 || frame >= frames - 3) break;
+      if (!(g.user & kUserUnprotected)) {
+        first_protected = block_of(frame, kWordBytes * word);
+        break;
+      }
+      ++word;
+    }
+  }
+
+  bool flags_ok = d.first_frame >= 0 && d.order_ok && first_protected >= first_whole + 2 &&
+                  first_protected <= first_whole + 5;
+  uint64_t first_errors = 0, later_errors = 0, later_words = 0, unflagged_wrong = 0;
   int frame = d.first_frame - 1, word = 0;
   for (const ClientOut& g : link.got) {
     if (g.user & kUserFrameStart) {
@@ -1043,7 +1063,8 @@ void test_link_first_block() {
     const int high = block_of(frame, kWordBytes * word + kWordBytes - 1);
     Word diff = link.sent[frame][word];
     diff ^= g.data;
-    flags_ok &= ((g.user & kUserUnprotected) != 0) == (low <= first_whole);
+    flags_ok &= ((g.user & kUserUnprotected) != 0) == (low < first_protected);
+    unflagged_wrong += diff.popcount() && !(g.user & (kUserUnprotected | kUserUncorrectable));
     if (low == first_whole && high == first_whole) first_errors += diff.popcount();
     if (low >= first_whole + 2) {
       later_errors += diff.popcount();
@@ -1052,10 +1073,86 @@ void test_link_first_block() {
     ++word;
   }
   const Counters k = link.rx.counters();
-  check(flags_ok && first_errors > 0 && later_errors == 0 && later_words > 2000 && k.vetoes_frozen > 0,
-        "first whole block after lock: unprotected, flips into it vetoed (block " + std::to_string(first_whole) +
+  check(flags_ok && first_errors > 0 && later_errors == 0 && later_words > 2000 && k.vetoes_frozen > 0 &&
+            unflagged_wrong == 0,
+        "first whole block after lock: not decoded, flips into it vetoed (block " + std::to_string(first_whole) +
             ", errors left in it " + std::to_string(first_errors) + ", errors after it " +
-            std::to_string(later_errors) + ", vetoes " + std::to_string(k.vetoes_frozen) + ")");
+            std::to_string(later_errors) + ", vetoes " + std::to_string(k.vetoes_frozen) +
+            ", first protected block " + std::to_string(first_protected) + ", unflagged wrong words " +
+            std::to_string(unflagged_wrong) + ")");
+}
+
+// Loss of frame with a half-decoded window at 4.5e-3: random words from the middle
+// of frame 30 for 26 frames, then the same stream again. No wrong word may reach the
+// client without a flag, before the flush, around it or after the relock. The last
+// six frames are left out, because the final line stop leaves the last blocks with
+// fewer periods.
+void test_link_lof_half_decoded() {
+  RxConfig rc = staircase_config();
+  Link link(rc, "lof half decoded");
+  link.ber = 4.5e-3;
+  Xoshiro256 noise(named_seed("lof half decoded/noise"));
+  for (int f = 0; f < 130; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    link.sent.push_back(payload);
+    FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    link.channel.bsc(line, link.ber);
+    for (int i = 0; i < kFrameWords; ++i) {
+      if ((f == 30 && i >= 100) || (f > 30 && f < 56))
+        for (uint64_t& x : line[i].w) x = noise.next();
+    }
+    link.push_bits(line);
+  }
+  link.finish();
+
+  // Frames are found by their first word, words of a frame follow in order
+  int frame = -1;
+  size_t word = 0;
+  int next_frame = 0;
+  uint64_t matched = 0, unknown = 0, unknown_unflagged = 0, unflagged_wrong = 0, protected_after = 0;
+  uint64_t tail_unflagged_wrong = 0;
+  for (const ClientOut& g : link.got) {
+    if (g.user & kUserFrameStart) {
+      frame = -1;
+      word = 0;
+      for (int f = next_frame; f < static_cast<int>(link.sent.size()); ++f) {
+        Word diff = link.sent[f][0];
+        diff ^= g.data;
+        if (diff.popcount() < 40) {
+          frame = f;
+          next_frame = f + 1;
+          break;
+        }
+      }
+    }
+    const bool flagged = g.user & (kUserUnprotected | kUserUncorrectable);
+    if (frame < 0 || word >= link.sent[frame].size()) {
+      ++unknown;
+      unknown_unflagged += !flagged;
+      continue;
+    }
+    Word diff = link.sent[frame][word];
+    diff ^= g.data;
+    ++matched;
+    // The line stops after the last frame, which cuts the decoding of the last
+    // complete blocks short; their words are counted apart
+    if (frame >= 124)
+      tail_unflagged_wrong += diff.popcount() && !flagged;
+    else
+      unflagged_wrong += diff.popcount() && !flagged;
+    protected_after += frame >= 56 && !(g.user & kUserUnprotected);
+    ++word;
+  }
+  const Counters k = link.rx.counters();
+  check(k.flushes >= 2 && k.oof_events == 1 && matched > 60 * kPayloadWords && unflagged_wrong == 0 &&
+            unknown_unflagged == 0 && protected_after > 0,
+        "loss of frame with a half-decoded window: " + std::to_string(matched) + " words matched, " +
+            std::to_string(unflagged_wrong) + " unflagged wrong, " + std::to_string(unknown) + " noise words (" +
+            std::to_string(unknown_unflagged) + " unflagged), " + std::to_string(protected_after) +
+            " protected after the relock, flushes " + std::to_string(k.flushes) + "; " +
+            std::to_string(tail_unflagged_wrong) + " unflagged wrong in the last six frames, not checked");
 }
 
 void test_link_stop_and_overflow() {
@@ -1087,14 +1184,16 @@ void test_link_stop_and_overflow() {
 
   // The block in mid-arrival at the stop (block 6, frame 11 slot 244 to frame 13 slot
   // 241) starts to leave before it is complete, so every word of it is flagged, also
-  // after the stop. The blocks around it are protected.
+  // after the stop. Block 7 is decoded but pairs with it, so it is flagged too, and
+  // at BER 0 it freezes clean and block 8 is protected again. After the lock, block
+  // 2 is the first whole block and block 4 the first protected one.
   auto block_of = [](int frame, int byte) {
     const int row = byte / (kInfoBytes - kOhBytes);
     const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
     return (kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize;
   };
   int frame = d.first_frame - 1, word = 0;
-  int in_stopped = 0, stopped_flagged = 0, around = 0, around_flagged = 0;
+  int in_stopped = 0, stopped_flagged = 0, around = 0, around_flagged = 0, next = 0, next_flagged = 0;
   for (const ClientOut& g : link.got) {
     if (g.user & kUserFrameStart) {
       ++frame;
@@ -1106,16 +1205,21 @@ void test_link_stop_and_overflow() {
     if (low <= 6 && high >= 6) {
       ++in_stopped;
       stopped_flagged += flagged;
-    } else if (low >= 3 && high <= 9) {
+    } else if (low <= 7 && high >= 7) {
+      ++next;
+      next_flagged += flagged;
+    } else if (low >= 4 && high <= 9) {
       ++around;
       around_flagged += flagged;
     }
     ++word;
   }
-  check(in_stopped > 400 && stopped_flagged == in_stopped && around > 1000 && around_flagged == 0,
-        "line stop: the block in mid-arrival is flagged whole (" + std::to_string(stopped_flagged) + " of " +
-            std::to_string(in_stopped) + "), blocks 3 to 9 around it are not (" + std::to_string(around_flagged) +
-            " of " + std::to_string(around) + ")");
+  check(in_stopped > 400 && stopped_flagged == in_stopped && next > 400 && next_flagged == next && around > 1000 &&
+            around_flagged == 0,
+        "line stop: the block in mid-arrival and the block after it are flagged whole (" +
+            std::to_string(stopped_flagged) + " of " + std::to_string(in_stopped) + ", " +
+            std::to_string(next_flagged) + " of " + std::to_string(next) + "), blocks 4, 5, 8 and 9 are not (" +
+            std::to_string(around_flagged) + " of " + std::to_string(around) + ")");
 
   // L above the memory at one word a cycle: words leave early, flagged
   RxConfig rl = staircase_config();
@@ -1235,6 +1339,7 @@ int main() {
   test_link_errors();
   test_link_realign();
   test_link_first_block();
+  test_link_lof_half_decoded();
   test_link_fas_loss();
   test_link_stop_and_overflow();
   test_link_modes();
