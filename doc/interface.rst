@@ -449,9 +449,21 @@ The staircase window
 Departure is timed. A frame-aligned word that arrives in cycle *t* leaves the
 window memory in cycle *t* + *L*, whatever arrives in between, so the latency
 is constant in cycles. *L* is ``LATENCY.L``, taken when the receive datapath
-leaves reset. The window memory holds 2,560 words. A word that would be
-overwritten before its departure leaves early, flagged unprotected, and the
-event is counted.
+leaves reset.
+
+The window memory holds 2,560 frame-aligned words, so a word can stay only
+until the 2,560th word after it arrives. A word that is still stored then
+leaves early, in the arrival cycle of that word. It departs unprotected and
+is counted in ``EARLY_DEP``. A word that arrives in cycle *t* therefore
+leaves in cycle min(*t* + *L*, *a*), where *a* is the arrival cycle of the
+2,560th word after it, and it counts as early only when *a* is below *t* +
+*L*. Both terms grow with every word, so words still leave in order and at
+most one a cycle. For example, at one word a cycle with *L* = 4,000, every
+word leaves 2,560 cycles after its arrival, and its client words are
+presented 2,560 + D_RX cycles after the arrival of the word that holds their
+last byte. At two valid words in three, the 2,560th word after a word arrives
+3,840 cycles after it, so *L* up to 3,840 causes no early departure, and at
+*L* = 3,841 every word leaves one cycle early.
 
 A period starts at the arrival of the word that holds bit 0 of row 0 of a
 new block. In the period in which *B*\ :sub:`k+1` arrives, set *k* + 1 is
@@ -603,9 +615,10 @@ taken as 238 and every word of that frame is flagged uncorrectable. Payload
 words 0 to *N* - 1 are delivered in order. Word 0 has ``tuser[3]`` set and
 word *N* - 1 has ``tlast`` set. A frame with *N* = 0 delivers nothing.
 
-A client word is presented exactly *L* + D_RX cycles after the arrival of the
-frame-aligned word that holds its last byte. D_RX is a constant of the design
-and is readable in ``BUILD.D_RX``. At the default *L* the total, which the
+A client word is presented exactly D_RX cycles after the frame-aligned word
+that holds its last byte departs from the window memory, which is *L* + D_RX
+cycles after that word's arrival unless it leaves early. D_RX is a constant
+of the design and is readable in ``BUILD.D_RX``. At the default *L* the total, which the
 requirements bound by 2,940 cycles, must hold.
 
 Unprotected words
