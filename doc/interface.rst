@@ -812,12 +812,12 @@ nothing.
      - CORR_ONES
      - RC
      - 0
-     - Committed flips of bits received as 1
+     - Corrected bits that held 1 before the correction, see below
    * - 0x044
      - CORR_ZEROS
      - RC
      - 0
-     - Committed flips of bits received as 0
+     - Corrected bits that held 0 before the correction
    * - 0x048
      - UNCORR_ROWS
      - RC
@@ -872,9 +872,19 @@ framer places them, which is up to 32 words ahead of the words that the DSP
 has taken, also while ``tx_line_ready_i`` is low. The receiver leaves reset out of
 frame with LOF set.
 
-Counters (RC) are 32 bits and saturate. A write of any value to a counter
-clears it. A frame time is the interval between the arrivals of two
-consecutive frame starts at the window.
+Counters (RC) are 32 bits and saturate. A read returns the count and leaves
+it. A write of any value to a counter clears it. A frame time is the interval
+between the arrivals of two consecutive frame starts at the window.
+
+``CORR_ONES`` and ``CORR_ZEROS`` count every flip of an accepted staircase
+decode and every bit that an RS correction changes, by the value that the bit
+held just before it. Bits in overhead, parity and fill count like payload
+bits. Two flips of one bit are two counts, also when they land in one period
+and add modulo 2, so a bit that a decode sets wrong and a later decode sets
+right again counts once in each counter. A staircase flip is counted when it
+lands, so every flip of the period that starts at *s* is in the counters
+from *s* + T_SCHED on. An RS correction is counted before any word of its
+frame row departs.
 
 Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
 
@@ -926,7 +936,7 @@ Requests that meet
      - The shadow takes the old value and the new one waits for the next
        boundary
    * - Two flips of one data bit in one period
-     - They add modulo 2
+     - They add modulo 2 in the data, and both are counted
    * - Syndrome updates to one component in one cycle
      - They add modulo 2, in any order
    * - Arrival write and departure read on one memory bank
