@@ -881,10 +881,12 @@ decode and every bit that an RS correction changes, by the value that the bit
 held just before it. Bits in overhead, parity and fill count like payload
 bits. Two flips of one bit are two counts, also when they land in one period
 and add modulo 2, so a bit that a decode sets wrong and a later decode sets
-right again counts once in each counter. A staircase flip is counted when it
-lands, so every flip of the period that starts at *s* is in the counters
-from *s* + T_SCHED on. An RS correction is counted before any word of its
-frame row departs.
+right again counts once in each counter. A staircase flip reaches the
+counters at most 16 cycles after it lands and never earlier than 16 cycles
+after the start of its period. Periods are at least 504 cycles apart, so at
+*s* + T_SCHED + 16 the counters hold every flip of the period that starts at
+*s* and none of the next one. An RS correction is counted before any word of
+its frame row departs.
 
 Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
 
