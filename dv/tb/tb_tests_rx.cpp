@@ -1,6 +1,8 @@
 // Top-level tests: receive lock, flags, modes and the operating point
 #include <cmath>
+#include <algorithm>
 #include <cstdio>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -25,6 +27,7 @@ struct WordTally {
   uint64_t unprotected = 0;
   uint64_t rs_words = 0;
   uint64_t wrong = 0;
+  std::vector<std::string> unflagged_examples;
 };
 
 void tally_words(Bench& b, WordTally& tally) {
@@ -37,6 +40,13 @@ void tally_words(Bench& b, WordTally& tally) {
     if (errors && !(out.user & kFlags)) {
       ++tally.unflagged_wrong;
       tally.unflagged_bits += errors;
+      if (tally.unflagged_examples.size() < 64) {
+        char text[160];
+        std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, %d bits",
+                      static_cast<unsigned long long>(out.cycle),
+                      static_cast<unsigned long long>(place.frame_word / kFrame), place.index, errors);
+        tally.unflagged_examples.emplace_back(text);
+      }
     }
   };
 }
@@ -94,8 +104,10 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   cold_start(b, mode, kForceVote, ber);
   b.rule.set_warmup_frames(dsn::kMfFrames + 8);
   const bool rs = mode == Mode::kRs;
-  // In staircase mode the first block of multiframe 1 is not protected either
-  const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 3);
+  // In staircase mode the first block of multiframe 1 is not decoded either, and
+  // protection starts after the first decoded block that freezes clean, at 1e-3 a
+  // few blocks on. Six blocks leave room for that.
+  const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 12);
   WordTally before;
   WordTally after;
   // The drain stops the line, and the block in mid-arrival then leaves unprotected
@@ -200,6 +212,7 @@ void test_lof_half_decoded_window(Result& r, const RunOptions& o) {
          static_cast<unsigned long long>(c.oof_events), static_cast<unsigned long long>(c.lof_events));
   r.check(c.flushes >= 1 && c.oof_events == 1, "model: %llu flushes and %llu OOF events",
           static_cast<unsigned long long>(c.flushes), static_cast<unsigned long long>(c.oof_events));
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
   r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
   r.check(b.rx.mismatched() == 0 && b.rx.matched() > 40 * dsn::kPayloadWords, "%llu words matched, %llu differ",
           static_cast<unsigned long long>(b.rx.matched()), static_cast<unsigned long long>(b.rx.mismatched()));
@@ -481,7 +494,38 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
                   out.user, errors);
     wrong_words.emplace_back(text);
   };
-  run_frames(b, frames);
+  // At T_SCHED + 16 after a period start the counters hold every flip of that
+  // period and none of the next. The model has run the period by T_SCHED and may
+  // run the next one early, so its count is taken at T_SCHED.
+  const uint64_t target = b.tx.frames() + frames;
+  uint64_t periods = 0;
+  uint64_t counter_reports = 0;
+  int64_t last_ones_off = 0;
+  int64_t last_zeros_off = 0;
+  for (int64_t block = 2; b.tx.frames() < target; ++block) {
+    const uint64_t bit = stream_bit(b, block, 0, 0);
+    b.run_until([&] { return b.line.has_arrived(bit); }, 4 * kFrame, "period start");
+    const uint64_t start = b.line.arrival_of_bit(bit);
+    if (b.cycle() > start + 496) continue;
+    b.run(start + 496 - b.cycle());
+    const dsn::Counters c = b.model->counters();
+    b.run(start + 512 - b.cycle());
+    const uint32_t ones = b.read(DSN_REG_CORR_ONES);
+    const uint32_t zeros = b.read(DSN_REG_CORR_ZEROS);
+    ++periods;
+    const int64_t ones_off = static_cast<int64_t>(ones) - static_cast<int64_t>(c.corrected_ones);
+    const int64_t zeros_off = static_cast<int64_t>(zeros) - static_cast<int64_t>(c.corrected_zeros);
+    if (ones_off == last_ones_off && zeros_off == last_zeros_off) continue;
+    last_ones_off = ones_off;
+    last_zeros_off = zeros_off;
+    if (counter_reports++ < 4)
+      r.fail("CORR_ONES and CORR_ZEROS at period start + T_SCHED + 16 of block %lld (period start cycle %llu) read %u "
+             "and %u, model %llu and %llu", static_cast<long long>(block), static_cast<unsigned long long>(start),
+             ones, zeros, static_cast<unsigned long long>(c.corrected_ones),
+             static_cast<unsigned long long>(c.corrected_zeros));
+  }
+  r.note("correction counters compared with the model in %llu periods, the difference changed in %llu",
+         static_cast<unsigned long long>(periods), static_cast<unsigned long long>(counter_reports));
   const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
   const uint32_t early = b.read(DSN_REG_EARLY_DEP);
   b.drain();
@@ -504,6 +548,135 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   r.check(overruns == 0, "%u overruns", overruns);
 }
 
+
+// ---------------------------------------------------------------------------
+// Correction counters from a known error pattern
+
+// Sixteen errors in one block at BER 0, at most three in a row and one in a column, so
+// the row set corrects all of them in its first period. The counts follow from the
+// stimulus: each corrected bit counts by the descrambled value it was received with.
+void test_corr_counts_directed(Result& r, const RunOptions& o) {
+  Bench b(r, o, 60 * kFrame * 4);
+  loop_start(b, 0.0);
+  const int64_t block = 12;
+  struct Error {
+    int row;
+    int column;
+  };
+  std::vector<Error> errors = {{100, 10}, {100, 200}, {100, 400}, {300, 50}, {300, 477}, {300, 490}};
+  for (int i = 0; i < 10; ++i) errors.push_back({160 + i, 20 + 37 * i});
+  std::map<uint64_t, bool> targets;  // stream bit, received as 1 after descrambling
+  for (const Error& e : errors) targets[stream_bit(b, block, e.row, e.column)] = false;
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  uint64_t ones = 0;
+  uint64_t zeros = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    for (auto it = targets.lower_bound(word * dsn::kWordBits);
+         it != targets.end() && it->first < (word + 1) * dsn::kWordBits; ++it) {
+      const int bit = static_cast<int>(it->first % dsn::kWordBits);
+      const int n = static_cast<int>(it->first % dsn::kFrameBits);
+      const bool scrambled = n >= 48 && ((key[n >> 3] >> (n & 7)) & 1);
+      data.flip_bit(bit);
+      it->second = data.bit(bit) != scrambled;
+      ++(it->second ? ones : zeros);
+    }
+  };
+
+  // Every flip of the period that starts with the next block is counted by T_SCHED + 16
+  const uint64_t next = stream_bit(b, block + 1, 0, 0);
+  b.run_until([&] { return b.line.has_arrived(next); }, 40 * kFrame * 2, "the block after the errors");
+  const uint64_t start = b.line.arrival_of_bit(next);
+  r.check(ones + zeros == errors.size(), "%llu of %zu errors placed",
+          static_cast<unsigned long long>(ones + zeros), errors.size());
+  b.run(start + 512 - std::min(b.cycle(), start + 512));
+  const uint32_t early_ones = b.read(DSN_REG_CORR_ONES);
+  const uint32_t early_zeros = b.read(DSN_REG_CORR_ZEROS);
+  r.note("errors received as 1: %llu, as 0: %llu; counters read at period start + %llu: %u and %u",
+         static_cast<unsigned long long>(ones), static_cast<unsigned long long>(zeros),
+         static_cast<unsigned long long>(b.cycle() - start), early_ones, early_zeros);
+  r.check(early_ones == ones && early_zeros == zeros,
+          "CORR_ONES and CORR_ZEROS read %u and %u at period start + T_SCHED + 16, the errors give %llu and %llu",
+          early_ones, early_zeros, static_cast<unsigned long long>(ones), static_cast<unsigned long long>(zeros));
+
+  // A read leaves the count, and the drain adds nothing at BER 0
+  run_frames(b, 12);
+  finish_loop(r, b, true);
+  const dsn::Counters c = b.model->counters();
+  r.check(c.corrected_ones == ones && c.corrected_zeros == zeros, "model counted %llu and %llu, the errors give "
+          "%llu and %llu", static_cast<unsigned long long>(c.corrected_ones),
+          static_cast<unsigned long long>(c.corrected_zeros), static_cast<unsigned long long>(ones),
+          static_cast<unsigned long long>(zeros));
+  const uint32_t final_ones = b.read(DSN_REG_CORR_ONES);
+  const uint32_t final_zeros = b.read(DSN_REG_CORR_ZEROS);
+  r.check(final_ones == ones && final_zeros == zeros, "CORR_ONES and CORR_ZEROS read %u and %u after the drain, "
+          "the errors give %llu and %llu", final_ones, final_zeros, static_cast<unsigned long long>(ones),
+          static_cast<unsigned long long>(zeros));
+  b.write(DSN_REG_CORR_ONES, 0);
+  b.write(DSN_REG_CORR_ZEROS, 0x5A5A5A5A);
+  r.check(b.read(DSN_REG_CORR_ONES) == 0 && b.read(DSN_REG_CORR_ZEROS) == 0, "a write does not clear the counters");
+}
+
+
+// ---------------------------------------------------------------------------
+// Early departure at the edge of the window
+
+// At two valid words in three the 2,560th word after a word arrives exactly 3,840
+// cycles after it. So at L = 3,840 every word leaves on time, and at L = 3,841 every
+// word leaves one cycle early, in the arrival cycle of that word, flagged unprotected.
+void early_departure_edge(Result& r, const RunOptions& o, uint32_t latency) {
+  Bench b(r, o, 40 * kFrame * 6);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.set_rx_force(kForceStaircase);
+  b.write(DSN_REG_LATENCY, latency);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.read_build();
+  r.check(b.latency == latency, "L in use %u, %u written", b.latency, latency);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_pattern(Pattern::periodic(2, 3));
+  b.line.set_ber(1e-4);
+  const bool early = latency > 3840;
+  b.start_rx_model(b.rx_config());
+  // Early or not, every word leaves 3,840 cycles after its arrival
+  b.rule.set_delay(3840 + b.d_rx);
+
+  uint64_t words = 0;
+  uint64_t unprotected = 0;
+  uint64_t off_rule = 0;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    const int aligned = payload_last_frame_byte(place.index) / dsn::kWordBytes;
+    const uint64_t last_bit = b.line.stream_bit_of_tx_word(place.frame_word + aligned) + dsn::kWordBits - 1;
+    const uint64_t arrival = b.line.arrival_of_bit(last_bit);
+    ++words;
+    unprotected += (out.user & dsn::kUserUnprotected) != 0;
+    off_rule += out.cycle != arrival + 3840 + b.d_rx;
+  };
+  run_frames(b, frames_scaled(o, 16));
+  const uint32_t count = b.read(DSN_REG_EARLY_DEP);
+  finish_loop(r, b, false);
+  r.note("L %u: %llu client words, %llu flagged unprotected, %llu not presented 3,840 + D_RX cycles after their "
+         "last word arrived; EARLY_DEP %u, model %llu",
+         latency, static_cast<unsigned long long>(words), static_cast<unsigned long long>(unprotected),
+         static_cast<unsigned long long>(off_rule), count,
+         static_cast<unsigned long long>(b.model->counters().early_departures));
+  r.check(words > 8 * dsn::kPayloadWords, "only %llu client words", static_cast<unsigned long long>(words));
+  r.check(off_rule == 0, "%llu client words not presented 3,840 + D_RX cycles after their last word arrived",
+          static_cast<unsigned long long>(off_rule));
+  if (early) {
+    r.check(unprotected == words, "%llu of %llu early words flagged unprotected",
+            static_cast<unsigned long long>(unprotected), static_cast<unsigned long long>(words));
+    r.check(count > 8 * kFrame, "EARLY_DEP reads %u", count);
+  } else {
+    r.check(count == 0 && b.model->counters().early_departures == 0, "EARLY_DEP reads %u at L 3,840", count);
+  }
+}
+
+void test_early_departure_edge_3840(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3840); }
+void test_early_departure_edge_3841(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3841); }
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -518,6 +691,9 @@ const std::vector<TestCase>& rx_test_cases() {
       {"mode_switch_last", test_mode_switch_last, Set::kCi},
       {"rs_8_errors", test_rs_8_errors, Set::kCi},
       {"post_fec_4.5e-3", test_post_fec_4p5e3, Set::kCi},
+      {"corr_counts_directed", test_corr_counts_directed, Set::kCi},
+      {"early_departure_edge_3840", test_early_departure_edge_3840, Set::kCi},
+      {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
   };
   return cases;
 }
