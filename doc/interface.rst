@@ -888,6 +888,12 @@ after the start of its period. Periods are at least 504 cycles apart, so at
 *s* and none of the next one. An RS correction is counted before any word of
 its frame row departs.
 
+The 16 component decoders take one group a cycle, so every group that a
+period decodes (see *Sequence* above) keeps the decoder clocks enabled for at
+least one cycle. ``DEC_ACTIVE`` is therefore at least the number of counted
+groups that held a state not yet failed, since the last clear, and never
+more than ``CYCLES``.
+
 Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
 
 .. list-table::

@@ -326,6 +326,7 @@ struct PeriodStats {
   int passes_run = 0;
   int groups_issued = 0;      // nonzero groups
   int groups_skipped = 0;     // counted but not decoded (skip_failed_groups)
+  int groups_fresh = 0;       // counted groups that hold a state not yet failed, which a design must decode
   int decodes = 0;            // components issued, zero ones included
   int corrected = 0;          // accepted decodes with flips
   int flips = 0;
@@ -525,6 +526,7 @@ struct Counters {
   uint64_t flushes = 0;
   uint64_t early_departures = 0;
   uint64_t budget_hits = 0;
+  uint64_t fresh_groups = 0;     // groups that every design decodes, a floor for DEC_ACTIVE
   uint64_t vetoes_crossing = 0;
   uint64_t vetoes_frozen = 0;
   uint64_t vetoes_chain = 0;

@@ -626,6 +626,7 @@ struct RxModel::Impl {
     counters.vetoes_chain += st.veto_chain;
     counters.vetoes_status += st.veto_status;
     if (st.budget_hit) ++counters.budget_hits;
+    counters.fresh_groups += st.groups_fresh;
     apply_flips();
   }
 

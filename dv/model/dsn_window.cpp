@@ -221,14 +221,13 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
 
     // Decoding depends on the state alone, so a group that only holds states
     // which already failed changes nothing. It still counts toward G_MAX.
-    if (config_.skip_failed_groups) {
-      bool stale = true;
-      for (int c = first; c < last; ++c)
-        stale &= cur->row_state[c] == 0 || cur->row_state[c] == cur->failed_state[c];
-      if (stale) {
-        ++stats.groups_skipped;
-        continue;
-      }
+    bool stale = true;
+    for (int c = first; c < last; ++c)
+      stale &= cur->row_state[c] == 0 || cur->row_state[c] == cur->failed_state[c];
+    if (!stale) ++stats.groups_fresh;
+    if (config_.skip_failed_groups && stale) {
+      ++stats.groups_skipped;
+      continue;
     }
 
     for (int c = first; c < last; ++c) {

@@ -468,6 +468,18 @@ void test_rs_8_errors(Result& r, const RunOptions& o) {
 // ---------------------------------------------------------------------------
 // Post-FEC target on the RTL
 
+// DEC_ACTIVE lies between the groups that any design must decode and CYCLES
+void check_decoder_activity(Result& r, Bench& b) {
+  const uint32_t active = b.read(DSN_REG_DEC_ACTIVE);
+  const uint32_t cycles = b.read(DSN_REG_CYCLES);
+  const uint64_t floor = b.model->counters().fresh_groups;
+  r.note("DEC_ACTIVE %u, CYCLES %u, groups the model decoded with a state not yet failed %llu", active, cycles,
+         static_cast<unsigned long long>(floor));
+  r.check(active >= floor && active <= cycles, "DEC_ACTIVE reads %u, outside %llu to CYCLES %u", active,
+          static_cast<unsigned long long>(floor), cycles);
+}
+
+
 void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   const uint64_t frames = frames_scaled(o, 880);
   Bench b(r, o, (frames + 60) * kFrame * 2);
@@ -529,6 +541,7 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
   const uint32_t early = b.read(DSN_REG_EARLY_DEP);
   b.drain();
+  check_decoder_activity(r, b);
   print_rx_summary(r, b);
   check_counters(r, b);
   const double payload_bits = static_cast<double>(b.rule.steady_words()) * dsn::kWordBits;
@@ -547,7 +560,6 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   r.check(b.rx.mismatched() == 0, "%llu words differ from the model", static_cast<unsigned long long>(b.rx.mismatched()));
   r.check(overruns == 0, "%u overruns", overruns);
 }
-
 
 // ---------------------------------------------------------------------------
 // Correction counters from a known error pattern
@@ -611,11 +623,11 @@ void test_corr_counts_directed(Result& r, const RunOptions& o) {
   r.check(final_ones == ones && final_zeros == zeros, "CORR_ONES and CORR_ZEROS read %u and %u after the drain, "
           "the errors give %llu and %llu", final_ones, final_zeros, static_cast<unsigned long long>(ones),
           static_cast<unsigned long long>(zeros));
+  check_decoder_activity(r, b);
   b.write(DSN_REG_CORR_ONES, 0);
   b.write(DSN_REG_CORR_ZEROS, 0x5A5A5A5A);
   r.check(b.read(DSN_REG_CORR_ONES) == 0 && b.read(DSN_REG_CORR_ZEROS) == 0, "a write does not clear the counters");
 }
-
 
 // ---------------------------------------------------------------------------
 // Early departure at the edge of the window
