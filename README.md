@@ -98,9 +98,11 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Loss of frame with a half-decoded window | `lof_half_decoded_window`: after the flush and the relock the design corrects fewer bits than the model, flags other rows and delivers some wrong words without a flag. The cause is not found. This is data corruption, so the block is not fit for release. |
-| Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: data and flags are bit-exact and no payload error is left, but CORR_ONES and CORR_ZEROS each read one less than the model. |
-| Cycle of an early departure | `early_departure`: every early word has the model's data and flags but leaves two cycles after the model's cycle. The specification gives no cycle for an early departure, so it has to settle which side is right. |
+| Loss of frame with a half-decoded window | `lof_half_decoded_window`: 58 wrong words reached the client without a flag, from the first decoded blocks after the cold lock and after the relock, whose row sets pair with a block that no row set corrected. The specification now protects a block only once the chain behind it has settled, and the model follows (no such word in its own runs); the design does not yet, so it still delivers those words unflagged and differs from the model in `tuser` and in the counters. This is data corruption, so the block is not fit for release. |
+| Protection after a lock | Every staircase test that compares with the model: the model flags the first decoded blocks after a lock (and after a flush or line stop) unprotected until one of them freezes clean, and the design still protects them, so the two differ in `tuser` and `UNCORR_ROWS` until the design follows the settled-chain rule. |
+| Line stop at the operating point | The blocks that are complete when the line stops keep their protection, although the stop cuts their decoding short. At 4.5e-3 the model's loss-of-frame self-test saw 3 wrong words without a flag in the last six frames before its final stop, which that test counts apart. The top-level tests count the last five blocks apart for the same reason. The rule for these blocks is not settled. |
+| Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: CORR_ONES and CORR_ZEROS each read one less than the model. The design counts two flips of one bit that meet in one memory write as none, and the specification counts both. `corr_counts_directed`, with 16 known errors, reads the counts that the stimulus gives. |
+| Cycle of an early departure | `early_departure`, `early_departure_edge_3841`: the specification has a word leave early in the arrival cycle of the 2,560th word after it. At *L* 4,000 the design leaves two cycles later, and at *L* 3,841 with two valid words in three it does not leave early at all (`EARLY_DEP` reads 0). |
 | Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
 | Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
 | Cover points not reached | Four cover points have no hit (`dv/cover/known_gaps.txt`): a top-level overrun and its interrupt, a sequence still issuing at the next period start, and a veto of a row-side flip into a frozen block. |
@@ -111,4 +113,4 @@ runner fails on any other failure and on a listed test that passes.
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
 | CI time | CI runs the proofs and the mutant table beside the tests. A full CI run of this state was not timed to its end; the parts took about 24 minutes for the top-level tests and 23 minutes for the mutant table on a loaded machine, so CI is above the half hour aimed at. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
-| Model scope | The model does not describe the overrun, DEC_ACTIVE, the interrupts or the error inserter. |
+| Model scope | The model does not describe the overrun or the error inserter, whose timing and sequence the specification leaves to the design, nor the interrupts. For `DEC_ACTIVE` it gives only a floor, the groups that any design must decode. |
