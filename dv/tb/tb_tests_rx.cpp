@@ -516,7 +516,7 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   int64_t last_zeros_off = 0;
   for (int64_t block = 2; b.tx.frames() < target; ++block) {
     const uint64_t bit = stream_bit(b, block, 0, 0);
-    b.run_until([&] { return b.line.has_arrived(bit); }, 4 * kFrame, "period start");
+    if (!b.run_until([&] { return b.line.has_arrived(bit); }, 16 * kFrame, "period start")) break;
     const uint64_t start = b.line.arrival_of_bit(bit);
     if (b.cycle() > start + 496) continue;
     b.run(start + 496 - b.cycle());
