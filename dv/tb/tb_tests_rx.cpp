@@ -1,6 +1,6 @@
 // Top-level tests: receive lock, flags, modes and the operating point
-#include <cmath>
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <map>
 #include <string>
@@ -9,6 +9,7 @@
 #include "tb_test_util.h"
 
 #include "tb_probe.h"
+#include "Vdsn_fec.h"
 
 namespace tb {
 
@@ -632,9 +633,10 @@ void test_corr_counts_directed(Result& r, const RunOptions& o) {
 // ---------------------------------------------------------------------------
 // Early departure at the edge of the window
 
-// At two valid words in three the 2,560th word after a word arrives exactly 3,840
-// cycles after it. So at L = 3,840 every word leaves on time, and at L = 3,841 every
-// word leaves one cycle early, in the arrival cycle of that word, flagged unprotected.
+// At two valid words in three the 2,560th word after a word arrives about 3,840
+// cycles after it, so L = 3,840 and 3,841 sit at the edge of the window. Each client
+// word must be presented D_RX after min(t + L, a), where t is the arrival of the word
+// with its last byte and a that of the 2,560th word after it, both taken from the line.
 void early_departure_edge(Result& r, const RunOptions& o, uint32_t latency) {
   Bench b(r, o, 40 * kFrame * 6);
   b.tx_ready = Pattern::never();
@@ -650,40 +652,56 @@ void early_departure_edge(Result& r, const RunOptions& o, uint32_t latency) {
   b.tx_ready = Pattern::always();
   b.line.set_pattern(Pattern::periodic(2, 3));
   b.line.set_ber(1e-4);
-  const bool early = latency > 3840;
+  b.check_latency_rule = false;
   b.start_rx_model(b.rx_config());
-  // Early or not, every word leaves 3,840 cycles after its arrival
-  b.rule.set_delay(3840 + b.d_rx);
 
   uint64_t words = 0;
-  uint64_t unprotected = 0;
+  uint64_t unplaced = 0;
+  uint64_t early = 0;
+  uint64_t early_unprotected = 0;
   uint64_t off_rule = 0;
-  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
-    const int aligned = payload_last_frame_byte(place.index) / dsn::kWordBytes;
-    const uint64_t last_bit = b.line.stream_bit_of_tx_word(place.frame_word + aligned) + dsn::kWordBits - 1;
-    const uint64_t arrival = b.line.arrival_of_bit(last_bit);
+  uint64_t irregular = 0;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    const Vdsn_fec* top = b.top();
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{top->rx_client_tdata_o[2 * i]} | uint64_t{top->rx_client_tdata_o[2 * i + 1]} << 32;
+    const PayloadPlace* place = b.history.find(data);
+    if (!place) {
+      ++unplaced;
+      return;
+    }
+    const int aligned = payload_last_frame_byte(place->index) / dsn::kWordBytes;
+    const uint64_t word = b.line.stream_bit_of_tx_word(place->frame_word + aligned) / dsn::kWordBits;
+    const uint64_t t = b.line.arrival_of_bit(word * dsn::kWordBits);
+    const uint64_t later = (word + 2560) * dsn::kWordBits;
+    const uint64_t a = b.line.has_arrived(later) ? b.line.arrival_of_bit(later) : UINT64_MAX;
+    const bool leaves_early = a < t + b.latency;
     ++words;
-    unprotected += (out.user & dsn::kUserUnprotected) != 0;
-    off_rule += out.cycle != arrival + 3840 + b.d_rx;
+    irregular += a != UINT64_MAX && a - t != 3840;
+    early += leaves_early;
+    early_unprotected += leaves_early && (top->rx_client_tuser_o & dsn::kUserUnprotected);
+    off_rule += b.cycle() != std::min(t + b.latency, a) + b.d_rx;
   };
   run_frames(b, frames_scaled(o, 16));
   const uint32_t count = b.read(DSN_REG_EARLY_DEP);
   finish_loop(r, b, false);
-  r.note("L %u: %llu client words, %llu flagged unprotected, %llu not presented 3,840 + D_RX cycles after their "
-         "last word arrived; EARLY_DEP %u, model %llu",
-         latency, static_cast<unsigned long long>(words), static_cast<unsigned long long>(unprotected),
-         static_cast<unsigned long long>(off_rule), count,
+  r.note("L %u: %llu client words placed (%llu not), %llu of them early, %llu with the 2,560th word after them "
+         "not 3,840 cycles later; EARLY_DEP %u, model %llu",
+         latency, static_cast<unsigned long long>(words), static_cast<unsigned long long>(unplaced),
+         static_cast<unsigned long long>(early), static_cast<unsigned long long>(irregular), count,
          static_cast<unsigned long long>(b.model->counters().early_departures));
   r.check(words > 8 * dsn::kPayloadWords, "only %llu client words", static_cast<unsigned long long>(words));
-  r.check(off_rule == 0, "%llu client words not presented 3,840 + D_RX cycles after their last word arrived",
+  r.check(off_rule == 0, "%llu client words not presented D_RX after min(t + L, a)",
           static_cast<unsigned long long>(off_rule));
-  if (early) {
-    r.check(unprotected == words, "%llu of %llu early words flagged unprotected",
-            static_cast<unsigned long long>(unprotected), static_cast<unsigned long long>(words));
-    r.check(count > 8 * kFrame, "EARLY_DEP reads %u", count);
-  } else {
-    r.check(count == 0 && b.model->counters().early_departures == 0, "EARLY_DEP reads %u at L 3,840", count);
-  }
+  r.check(early_unprotected == early, "%llu of %llu early words flagged unprotected",
+          static_cast<unsigned long long>(early_unprotected), static_cast<unsigned long long>(early));
+  if (latency > 3840)
+    r.check(early > 0 && count > 0, "no early departure at L %u: EARLY_DEP reads %u", latency, count);
+  else
+    r.check(early == 0 && count == 0, "EARLY_DEP reads %u at L 3,840, %llu words early", count,
+            static_cast<unsigned long long>(early));
 }
 
 void test_early_departure_edge_3840(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3840); }
