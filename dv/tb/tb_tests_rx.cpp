@@ -137,8 +137,10 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
           "receive mode reads RS before the first vote: STATUS 0x%02x", status);
   r.check(!b.model->status().mode_known, "model knows the mode before the first vote");
 
+  // Protection starts a few blocks into multiframe 1, so the run goes on long enough
+  // to tally more than 20 protected frames after it
   run_to_mfas(b, 20);
-  run_frames(b, 8);
+  run_frames(b, 18);
   status = b.read(DSN_REG_STATUS);
   r.check(((status & DSN_STATUS_RX_RS_MASK) != 0) == rs, "receive mode after the vote: STATUS 0x%02x", status);
   r.check(((b.read(DSN_REG_RX_MODE) >> 8) & 1) == static_cast<uint32_t>(rs), "RX_MODE bit 8 after the vote");
