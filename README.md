@@ -100,14 +100,15 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Loss of frame with a half-decoded window | `lof_half_decoded_window`: after the flush and the relock the design corrects fewer bits than the model, flags other rows and delivers some wrong words without a flag. The cause is not found. This is data corruption, so the block is not fit for release. |
-| Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: data and flags are bit-exact and no payload error is left, but CORR_ONES and CORR_ZEROS each read one less than the model. |
-| Cycle of an early departure | `early_departure`: every early word has the model's data and flags but leaves two cycles after the model's cycle. The specification gives no cycle for an early departure, so it has to settle which side is right. |
+| Loss of frame with a half-decoded window | `lof_half_decoded_window`: 58 wrong words reached the client without a flag, from the first decoded blocks after the cold lock and after the relock, whose row sets pair with a block that no row set corrected. The specification now protects a block only once the chain behind it has settled, and the model follows (no such word in its own runs); the design does not yet, so it still delivers those words unflagged and differs from the model in `tuser` and in the counters. This is data corruption, so the block is not fit for release. |
+| Protection after a lock | Every staircase test that compares with the model: the model flags the first decoded blocks after a lock (and after a flush or line stop) unprotected until one of them freezes clean, and the design still protects them, so the two differ in `tuser` and `UNCORR_ROWS` until the design follows the settled-chain rule. |
+| Line stop at the operating point | The blocks that are complete when the line stops keep their protection, although the stop cuts their decoding short. At 4.5e-3 the model's loss-of-frame self-test saw 3 wrong words without a flag in the last six frames before its final stop, which that test counts apart. The top-level tests count the last five blocks apart for the same reason. The rule for these blocks is not settled. |
+| Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: CORR_ONES and CORR_ZEROS each read one less than the model. The design counts two flips of one bit that meet in one memory write as none, and the specification counts both. `corr_counts_directed`, with 16 known errors, reads the counts that the stimulus gives. |
+| Cycle of an early departure | `early_departure`, `early_departure_edge_3841`: the specification has a word leave early in the arrival cycle of the 2,560th word after it. At *L* 4,000 the design leaves two cycles later, and at *L* 3,841 with two valid words in three it does not leave early at all (`EARLY_DEP` reads 0). |
 | Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
 | Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
-| Smallest L on a gapped line | `latency_min_gapped`: at L 1,024 and two valid words in three, blocks that are complete in time but frozen at the period start are protected with row flags in the model, while the design flags all their words unprotected and counts no uncorrectable row. |
 | Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L from 64 to 127 (unbounded, `make formal`). Proofs of one store update queue, the whole store at the formal size and the window flip queue passed on earlier RTL, but their wrappers predate the store's clock gates and new queue ports and the window's staircase flip count, so they do not build now and stand in `make formal-slow`, failing. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
@@ -118,4 +119,4 @@ runner fails on any other failure and on a listed test that passes.
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The netlist was synthesized before the last change to the scheduler's slot eviction. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
-| Model scope | The model does not describe the overrun schedule, DEC_ACTIVE or the error inserter. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. |
+| Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
