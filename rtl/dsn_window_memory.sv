@@ -222,6 +222,7 @@ module dsn_window_memory
   logic [   MACROS-1:0]                    rmw_sc_idle;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_ones;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_zeros;
+  logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_pairs;
 
   always_comb begin
     for (int b = 0; b < WIN_BANKS; b++) begin
@@ -296,6 +297,7 @@ module dsn_window_memory
           .rdata_i(rdata),
           .ones_o(macro_ones[M]),
           .zeros_o(macro_zeros[M]),
+          .pairs_o(macro_pairs[M]),
           .sc_idle_o(rmw_sc_idle[M]),
           .access_i(bank_read[b] || bank_write[b]),
           .access_row_i(bank_row[b])
@@ -380,6 +382,7 @@ module dsn_window_memory
   // Flip counts, paid out at most 63 a cycle so that no flip is lost in the narrow field
   logic [      SUM_W-1:0] sum_ones;
   logic [      SUM_W-1:0] sum_zeros;
+  logic [      SUM_W-1:0] sum_pairs;
   logic [  RESIDUE_W-1:0] residue_ones;
   logic [  RESIDUE_W-1:0] residue_zeros;
   logic [  RESIDUE_W-1:0] total_ones;
@@ -391,9 +394,11 @@ module dsn_window_memory
     if (!rst_n) begin
       sum_ones  <= '0;
       sum_zeros <= '0;
+      sum_pairs <= '0;
     end else begin
       sum_ones  <= add_counts(macro_ones);
       sum_zeros <= add_counts(macro_zeros);
+      sum_pairs <= add_counts(macro_pairs);
     end
   end
 
@@ -406,8 +411,8 @@ module dsn_window_memory
     return total;
   endfunction
 
-  assign total_ones = residue_ones + RESIDUE_W'(sum_ones);
-  assign total_zeros = residue_zeros + RESIDUE_W'(sum_zeros);
+  assign total_ones = residue_ones + RESIDUE_W'(sum_ones) + RESIDUE_W'(sum_pairs);
+  assign total_zeros = residue_zeros + RESIDUE_W'(sum_zeros) + RESIDUE_W'(sum_pairs);
   assign pay_ones = (total_ones > RESIDUE_W'({OUT_COUNT_W{1'b1}})) ? '1 : OUT_COUNT_W'(total_ones);
   assign pay_zeros   = (total_zeros > RESIDUE_W'({OUT_COUNT_W{1'b1}})) ? '1
       : OUT_COUNT_W'(total_zeros);

@@ -31,6 +31,9 @@ module dsn_window_rmw #(
     // committed flips by old value
     output logic [ $clog2(WIDTH):0]                    ones_o,
     output logic [ $clog2(WIDTH):0]                    zeros_o,
+    // Two flips of one bit cancel in the mask and are missing from the counts above. Each
+    // such pair is one flip from 1 and one from 0, by the values the bit had before them.
+    output logic [ $clog2(WIDTH):0]                    pairs_o,
     output logic                                       sc_idle_o,
     // another access to a row of this macro, for the hazard checks
     input  logic                                       access_i,
@@ -48,6 +51,7 @@ module dsn_window_rmw #(
   localparam int unsigned LANE_BITS = 8;
   localparam int unsigned LANES = WIDTH / LANE_BITS;
   localparam int unsigned LANE_COUNT_W = $clog2(LANE_BITS + 1);
+  localparam int unsigned FLIPS_W = COUNT_W + 1;
 
   typedef enum logic [1:0] {
     RMW_IDLE,
@@ -167,19 +171,23 @@ module dsn_window_rmw #(
   end
 
   // Combining
-  logic             gather_valid;
-  logic             gather_sc;
-  logic [ROW_W-1:0] gather_row;
-  logic [WIDTH-1:0] gather_mask;
-  logic             queue_ready;
-  logic             same_row;
-  logic             issue;
-  logic             take;
-  logic [ POPS-1:0] run_next;
-  logic [ POPS-1:0] run;
-  logic [  PTR_W:0] run_pops;
-  logic [  PTR_W:0] run_sc_pops;
-  logic [WIDTH-1:0] run_mask;
+  logic               gather_valid;
+  logic               gather_sc;
+  logic [  ROW_W-1:0] gather_row;
+  logic [  WIDTH-1:0] gather_mask;
+  logic               queue_ready;
+  logic               same_row;
+  logic               issue;
+  logic               take;
+  logic [   POPS-1:0] run_next;
+  logic [   POPS-1:0] run;
+  logic [    PTR_W:0] run_pops;
+  logic [    PTR_W:0] run_sc_pops;
+  logic [  WIDTH-1:0] run_mask;
+
+  // Flips taken into the mask, cancelled pairs included
+  logic [FLIPS_W-1:0] gather_flips;
+  logic [FLIPS_W-1:0] flight_flips;
 
   assign queue_ready = filled != '0;
   assign same_row = gather_valid && queue_ready && front[0].row == gather_row;
@@ -235,7 +243,8 @@ module dsn_window_rmw #(
 
   always_ff @(posedge clk) begin
     if (run[0]) begin
-      gather_mask <= (same_row ? gather_mask : '0) ^ run_mask;
+      gather_mask  <= (same_row ? gather_mask : '0) ^ run_mask;
+      gather_flips <= (same_row ? gather_flips : '0) + FLIPS_W'(run_pops);
     end
   end
 
@@ -268,7 +277,8 @@ module dsn_window_rmw #(
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      flight_mask <= gather_mask;
+      flight_mask  <= gather_mask;
+      flight_flips <= gather_flips;
     end
     if (state == RMW_READ) begin
       hold <= modified;
@@ -303,28 +313,38 @@ module dsn_window_rmw #(
   end
 
   // Old-value counts, in two steps after the read
-  logic [LANES-1:0][LANE_COUNT_W-1:0] lane_ones;
-  logic [LANES-1:0][LANE_COUNT_W-1:0] lane_zeros;
-  logic                               lanes_valid;
+  logic [  LANES-1:0][LANE_COUNT_W-1:0] lane_ones;
+  logic [  LANES-1:0][LANE_COUNT_W-1:0] lane_zeros;
+  logic                                 lanes_valid;
+  logic [FLIPS_W-1:0]                   lane_flips;
+  logic [FLIPS_W-1:0]                   counted_flips;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lanes_valid <= 1'b0;
-      ones_o      <= '0;
-      zeros_o     <= '0;
+      lanes_valid   <= 1'b0;
+      ones_o        <= '0;
+      zeros_o       <= '0;
+      counted_flips <= '0;
+      pairs_o       <= '0;
     end else begin
       lanes_valid <= state == RMW_READ;
       if (lanes_valid) begin
-        ones_o  <= sum_lanes(lane_ones);
-        zeros_o <= sum_lanes(lane_zeros);
+        ones_o        <= sum_lanes(lane_ones);
+        zeros_o       <= sum_lanes(lane_zeros);
+        counted_flips <= lane_flips;
       end else begin
-        ones_o  <= '0;
-        zeros_o <= '0;
+        ones_o        <= '0;
+        zeros_o       <= '0;
+        counted_flips <= '0;
       end
+      pairs_o <= COUNT_W'((counted_flips - FLIPS_W'(ones_o) - FLIPS_W'(zeros_o)) >> 1);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (state == RMW_READ) begin
+      lane_flips <= flight_flips;
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       lane_ones[lane] <= LANE_COUNT_W'($countones(
           rdata_i[lane*LANE_BITS+:LANE_BITS] & flight_mask[lane*LANE_BITS+:LANE_BITS]
@@ -394,6 +414,16 @@ module dsn_window_rmw #(
 
   a_run_is_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) (run & (run + 1'b1)) == '0);
+
+  // A mask never takes so many flips that its count or the cancelled pairs wrap
+  a_flips_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run[0] |-> 32'(same_row ? gather_flips : '0) + 32'(run_pops) < 2 ** FLIPS_W);
+
+  a_cancelled_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(counted_flips) >= 32'(ones_o) + 32'(zeros_o)
+      && (32'(counted_flips) - 32'(ones_o) - 32'(zeros_o)) % 2 == 0);
 
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> state == RMW_IDLE);
