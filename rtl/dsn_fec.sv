@@ -209,6 +209,7 @@ module dsn_fec
 
   // Aligner
   rx_word_t rx_word;
+  logic     rx_valid_ahead;
   logic     in_frame;
   logic     lof;
   logic     mf_locked;
@@ -227,6 +228,7 @@ module dsn_fec
       .line_data_i(rx_in_data),
       .force_mode_i(ctrl.rx_force),
       .word_o(rx_word),
+      .valid_ahead_o(rx_valid_ahead),
       .in_frame_o(in_frame),
       .lof_o(lof),
       .mf_locked_o(mf_locked),
@@ -335,6 +337,7 @@ module dsn_fec
       .rst_n(rx_rst_n),
       .latency_i(latency_active),
       .word_i(rx_word),
+      .arrival_ahead_i(rx_valid_ahead),
       .dep_o(dep_word),
       .sc_flip_i(sc_flip),
       .sc_flip_valid_i(sc_flip_valid),

@@ -21,6 +21,8 @@ module dsn_rx_aligner
     input  logic     [WORD_W-1:0] line_data_i,
     input  logic     [       1:0] force_mode_i,
     output rx_word_t              word_o,
+    // word_o.valid two cycles ahead
+    output logic                  valid_ahead_o,
     output logic                  in_frame_o,
     output logic                  lof_o,
     output logic                  mf_locked_o,
@@ -541,9 +543,12 @@ module dsn_rx_aligner
     word_o.flush        = out_flush;
   end
 
-  assign in_frame_o  = in_frame;
-  assign lof_o       = lof;
-  assign mf_locked_o = mf_locked;
+  assign in_frame_o    = in_frame;
+  assign lof_o         = lof;
+  assign mf_locked_o   = mf_locked;
+
+  // The stages after s4 have no stall
+  assign valid_ahead_o = s4_valid;
 
 `ifndef SYNTHESIS
   a_flush_with_word :
@@ -589,6 +594,9 @@ module dsn_rx_aligner
 
   a_addr_steps :
   assert property (@(posedge clk) disable iff (!rst_n) s5_valid |-> 32'(addr) < WIN_WORDS);
+
+  valid_ahead_a :
+  assert property (@(posedge clk) disable iff (!rst_n) word_o.valid == $past(valid_ahead_o, 2));
 `endif
 
 endmodule

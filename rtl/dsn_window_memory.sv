@@ -24,6 +24,8 @@ module dsn_window_memory
     // verilator lint_off UNUSEDSIGNAL
     input  rx_word_t                     word_i,
     // verilator lint_on UNUSEDSIGNAL
+    // word_i.valid two cycles ahead
+    input  logic                         arrival_ahead_i,
     output dep_word_t                    dep_o,
     input  flip_t       [FLIP_GROUP-1:0] sc_flip_i,
     input  logic                         sc_flip_valid_i,
@@ -107,9 +109,12 @@ module dsn_window_memory
   logic                    overwrite;
   logic                    depart;
 
+  // Occupancy counts each word two cycles before it arrives, in step with the departure
+  // reads. A word pushed out by a full window is then read in time to leave in the cycle
+  // that the word replacing it arrives.
   assign timed     = due && early_pending == '0;
   assign skip      = due && early_pending != '0;
-  assign overwrite = word_i.valid && resident == RESIDENT_W'(WIN_WORDS) && !timed;
+  assign overwrite = arrival_ahead_i && resident == RESIDENT_W'(WIN_WORDS) && !timed;
   assign depart    = timed || overwrite;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,7 +130,7 @@ module dsn_window_memory
       if (depart) begin
         depart_at <= next_place(depart_at);
       end
-      resident      <= resident + RESIDENT_W'(word_i.valid) - RESIDENT_W'(depart);
+      resident      <= resident + RESIDENT_W'(arrival_ahead_i) - RESIDENT_W'(depart);
       early_pending <= early_pending + RESIDENT_W'(overwrite) - RESIDENT_W'(skip);
     end
   end
