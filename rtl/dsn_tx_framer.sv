@@ -35,9 +35,14 @@ module dsn_tx_framer #(
   localparam int unsigned FIFO_DEPTH = 256;
   localparam int unsigned PREFETCH = 4;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  // Room for the encoders' latency (under 24 cycles) and our own three stages
   localparam int unsigned LINE_DEPTH = 32;
-  localparam int unsigned START_FILL = 4;
+  localparam int unsigned START_FILL = 1;
+  // Staircase encoder and RS stage
+  localparam int unsigned ENC_LATENCY = 4 + (CFG.rs_enable ? 4 : 0);
+  // The line buffer lets us run only as far ahead of the line as the pipeline needs. A
+  // payload count is fixed that far ahead of its frame on the line, so a larger lead
+  // after a line stall would leave too few client words for a full frame.
+  localparam int unsigned LINE_LIMIT = ENC_LATENCY + 3 + START_FILL + 1;
 
   logic               head_valid;
   logic [ WORD_W-1:0] head_data;
@@ -95,6 +100,7 @@ module dsn_tx_framer #(
 
   dsn_tx_out_buffer #(
       .DEPTH(LINE_DEPTH),
+      .LIMIT(LINE_LIMIT),
       .START_FILL(START_FILL)
   ) u_out_buffer (
       .clk(clk),
@@ -110,7 +116,6 @@ module dsn_tx_framer #(
 
 `ifndef SYNTHESIS
   localparam int unsigned FLIGHT_W = $clog2(LINE_DEPTH + 1);
-  localparam int unsigned ENC_LATENCY_MAX = 24;
 
   logic [FLIGHT_W-1:0] in_flight;
 
@@ -139,7 +144,7 @@ module dsn_tx_framer #(
     enc_i.valid |-> in_flight != '0 || enc_o.valid);
 
   a_encoder_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= ENC_LATENCY_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= ENC_LATENCY);
 
   a_line_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

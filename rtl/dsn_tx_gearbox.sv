@@ -1,7 +1,7 @@
 // Transmit frame builder. It walks the 255 words of a frame and fills each from the
 // overhead, the client FIFO head and the word taken before it, rotated by the row's
 // payload offset (16, 32, 48 or 0 bytes), which is the 238-to-255 gearbox. Fill words
-// and the parity region are zero. The payload count of a frame is fixed four words
+// and the parity region are zero. The payload count of a frame is fixed two words
 // before its start, from words already in the FIFO banks, so no payload word is late.
 module dsn_tx_gearbox #(
     parameter type tx_word_t = dsn_fec_pkg::tx_word_t,
@@ -36,8 +36,9 @@ module dsn_tx_gearbox #(
   localparam int unsigned QUARTER_BYTES = WORD_BYTES / QUARTERS;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned LAST_WORD = FRAME_WORDS - 1;
-  // Count of the next frame is fixed when this word is sent, after the last payload word
-  localparam int unsigned DECIDE_WORD = FRAME_WORDS - 4;
+  // Count of the next frame is fixed when this word is sent, after the last payload word.
+  // A word that the FIFO counts here reaches its head two cycles later, in time for word 0.
+  localparam int unsigned DECIDE_WORD = FRAME_WORDS - 2;
   localparam int unsigned PAYLOAD_BYTES_PER_ROW = INFO_BYTES - OH_BYTES;
 
   typedef struct packed {
@@ -249,7 +250,7 @@ module dsn_tx_gearbox #(
   a_payload_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(payload_index) <= PAYLOAD_WORDS);
 
-  // Words promised to a frame are settled four words ahead, so the head is never late
+  // Words promised to a frame are settled two words ahead, so the head is never late
   a_head_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) room_i && take_client |-> head_valid_i);
 

@@ -3,6 +3,7 @@
 // stall. The line sees valid only after a few words are in, and then in every cycle.
 module dsn_tx_out_buffer #(
     parameter int unsigned DEPTH = 32,
+    parameter int unsigned LIMIT = DEPTH,
     parameter int unsigned START_FILL = 4
 ) (
     input  logic                           clk,
@@ -33,7 +34,7 @@ module dsn_tx_out_buffer #(
   logic               pop;
 
   assign pop          = line_valid_o && line_ready_i;
-  assign room_o       = reserved < COUNT_W'(DEPTH);
+  assign room_o       = reserved < COUNT_W'(LIMIT);
   assign line_valid_o = started && (count != '0);
   assign line_data_o  = entries[read_ptr];
 
@@ -70,8 +71,8 @@ module dsn_tx_out_buffer #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (DEPTH == (1 << PTR_W) && START_FILL < DEPTH)
-    else $error("line buffer depth must be a power of two above the start fill");
+    assert (DEPTH == (1 << PTR_W) && START_FILL < LIMIT && LIMIT <= DEPTH)
+    else $error("line buffer depth must be a power of two, its limit above the start fill");
   end
 
   a_valid_low_in_reset :
