@@ -1,6 +1,9 @@
 // Row flags of a frozen block: row r is flagged when component r of the block's own set is
 // nonzero. The flags are taken from the slot in the request cycle, then counted over two
-// stages, so the pulse leaves three cycles after the request.
+// stages, so the pulse leaves three cycles after the request. A decoded block is protected
+// only after a chain start or a settled block, and it settles when it is protected or its
+// row set is all zero. That is decided in the last stage, where the block before it has
+// always settled or not, because requests come in block order.
 module dsn_sched_flags #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t
@@ -9,9 +12,11 @@ module dsn_sched_flags #(
     input logic rst_n,
     input logic request_i,
     input dsn_sched_pkg::tag_t tag_i,
+    input logic [6:0] block_i,
     input dsn_sched_pkg::slot_t slot_i,
     input logic mapped_i,
-    input logic protected_i,
+    input logic decoded_i,
+    input logic chain_i,
     input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
     output blk_flags_t flags_o,
     output logic [9:0] uncorr_rows_o
@@ -28,10 +33,14 @@ module dsn_sched_flags #(
     $error("dsn_sched_flags is built for 510-bit blocks");
   end
 
+  localparam int unsigned BLOCK_W = 7;
+
   // Stage 1: take the flags
   logic                  valid_q;
   tag_t                  tag_q;
-  logic                  protected_q;
+  logic [   BLOCK_W-1:0] block_q;
+  logic                  decoded_q;
+  logic                  chain_q;
   logic [BLOCK_SIZE-1:0] rows_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,16 +58,21 @@ module dsn_sched_flags #(
 
   always_ff @(posedge clk) begin
     if (request_i) begin
-      tag_q       <= tag_i;
-      protected_q <= protected_i && mapped_i;
-      rows_q      <= (protected_i && mapped_i) ? slot_rows : '0;
+      tag_q     <= tag_i;
+      block_q   <= block_i;
+      decoded_q <= decoded_i && mapped_i;
+      chain_q   <= chain_i;
+      rows_q    <= (decoded_i && mapped_i) ? slot_rows : '0;
     end
   end
 
   // Stage 2: partial counts
   logic                              count_valid_q;
   tag_t                              count_tag_q;
-  logic                              count_protected_q;
+  logic [   BLOCK_W-1:0]             count_block_q;
+  logic                              count_decoded_q;
+  logic                              count_chain_q;
+  logic                              count_clean_q;
   logic [BLOCK_SIZE-1:0]             count_rows_q;
   logic [    CHUNKS-1:0][PART_W-1:0] part_q;
 
@@ -71,9 +85,12 @@ module dsn_sched_flags #(
   end
 
   always_ff @(posedge clk) begin
-    count_tag_q       <= tag_q;
-    count_protected_q <= protected_q;
-    count_rows_q      <= rows_q;
+    count_tag_q     <= tag_q;
+    count_block_q   <= block_q;
+    count_decoded_q <= decoded_q;
+    count_chain_q   <= chain_q;
+    count_clean_q   <= rows_q == '0;
+    count_rows_q    <= rows_q;
     for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
       logic [PART_W-1:0] part;
       part = '0;
@@ -86,8 +103,18 @@ module dsn_sched_flags #(
     end
   end
 
-  // Stage 3: the pulse
-  logic [9:0] total;
+  // Stage 3: protection and the pulse
+  logic [TAGS-1:0]              settled_q;
+  logic [TAGS-1:0][BLOCK_W-1:0] settled_block_q;
+  tag_t                         previous_tag;
+  logic                         after_settled;
+  logic                         protect;
+  logic [     9:0]              total;
+
+  assign previous_tag = count_tag_q - tag_t'(32'd1);
+  assign after_settled = count_chain_q || (settled_q[previous_tag]
+      && settled_block_q[previous_tag] == count_block_q - BLOCK_W'(32'd1));
+  assign protect = count_decoded_q && after_settled;
 
   always_comb begin
     total = '0;
@@ -100,12 +127,22 @@ module dsn_sched_flags #(
     if (!rst_n) begin
       flags_o       <= '0;
       uncorr_rows_o <= '0;
+      settled_q     <= '0;
     end else begin
       flags_o.valid           <= count_valid_q;
       flags_o.block           <= count_tag_q;
-      flags_o.protected_block <= count_protected_q;
-      flags_o.bad_row         <= count_valid_q ? count_rows_q : '0;
-      uncorr_rows_o           <= count_valid_q ? total : '0;
+      flags_o.protected_block <= protect;
+      flags_o.bad_row         <= (count_valid_q && protect) ? count_rows_q : '0;
+      uncorr_rows_o           <= (count_valid_q && protect) ? total : '0;
+      if (count_valid_q) begin
+        settled_q[count_tag_q] <= protect || (count_decoded_q && count_clean_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_valid_q) begin
+      settled_block_q[count_tag_q] <= count_block_q;
     end
   end
 

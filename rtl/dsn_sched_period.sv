@@ -51,7 +51,9 @@ module dsn_sched_period #(
     output dsn_sched_pkg::tag_t flag_tag_o,
     output dsn_sched_pkg::slot_t flag_slot_o,
     output logic flag_mapped_o,
-    output logic flag_protected_o
+    output logic flag_decoded_o,
+    output logic [6:0] flag_block_o,
+    output logic flag_chain_o
 );
 
   import dsn_fec_pkg::*;
@@ -331,6 +333,19 @@ module dsn_sched_period #(
 
   assign pending_all = flags_pending_q | ((freeze_now | depart_now) & ~flags_done_q);
 
+  // A block waits while the block before it is pending, because its protection depends on
+  // whether that block settled
+  logic [TAGS-1:0] pending_first;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      tag_t previous;
+      previous = tag_t'(tag) - tag_t'(32'd1);
+      pending_first[tag] = flags_pending_q[tag] && !(flags_pending_q[previous] && valid_q[previous]
+          && block_q[previous] == block_q[tag] - BLOCK_W'(32'd1));
+    end
+  end
+
   always_comb begin
     flag_now   = 1'b0;
     flag_tag   = '0;
@@ -344,7 +359,7 @@ module dsn_sched_period #(
       orphan_now = 1'b1;
     end else if (!evict) begin
       for (int unsigned tag = 0; tag < TAGS; tag++) begin
-        if (flags_pending_q[tag] && !flag_now) begin
+        if (pending_first[tag] && !flag_now) begin
           flag_now = 1'b1;
           flag_tag = tag_t'(tag);
         end
@@ -357,7 +372,9 @@ module dsn_sched_period #(
   assign flag_slot_o = tag_slot_q[flag_tag];
   assign flag_mapped_o = !orphan_now && tag_mapped_q[flag_tag]
       && mapped_block_q[flag_tag] == block_q[flag_tag];
-  assign flag_protected_o = !orphan_now && protected_q[flag_tag];
+  assign flag_decoded_o = !orphan_now && protected_q[flag_tag];
+  assign flag_block_o = block_q[flag_tag];
+  assign flag_chain_o = !orphan_now && chain_q[flag_tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,6 +531,10 @@ module dsn_sched_period #(
 
   partial_lock_a :
   assert property (@(posedge clk) disable iff (!rst_n) partial_event |-> word_i.word_index == '0);
+
+  flags_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flags_pending_q != '0 |-> pending_first != '0);
 
   flags_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,7 +82,9 @@ module dsn_window_scheduler #(
   tag_t                                 flag_tag;
   slot_t                                flag_slot;
   logic                                 flag_mapped;
-  logic                                 flag_protected;
+  logic                                 flag_decoded;
+  logic   [     6:0]                    flag_block;
+  logic                                 flag_chain;
 
   dsn_sched_period #(
       .CFG(CFG),
@@ -124,7 +126,9 @@ module dsn_window_scheduler #(
       .flag_tag_o(flag_tag),
       .flag_slot_o(flag_slot),
       .flag_mapped_o(flag_mapped),
-      .flag_protected_o(flag_protected)
+      .flag_decoded_o(flag_decoded),
+      .flag_block_o(flag_block),
+      .flag_chain_o(flag_chain)
   );
 
   // Sequencer
@@ -322,9 +326,11 @@ module dsn_window_scheduler #(
       .rst_n(rst_n),
       .request_i(flag_valid),
       .tag_i(flag_tag),
+      .block_i(flag_block),
       .slot_i(flag_slot),
       .mapped_i(flag_mapped),
-      .protected_i(flag_protected),
+      .decoded_i(flag_decoded),
+      .chain_i(flag_chain),
       .comp_nonzero_i(comp_nonzero_i),
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o)

@@ -194,7 +194,8 @@ class CoreBench {
     std::vector<uint8_t> expected_flags;
     bool flags_known = false;
     bool flushed = false;     // a flush or reset came after its first word
-    bool is_protected = false;
+    bool is_protected = false;  // decoded: takes flips and has a live set
+    bool settled = false;       // protected, or decoded and clean when its flags are taken
   };
 
   struct Period {
@@ -655,7 +656,15 @@ void CoreBench::take_flags() {
     fail("flags of block " + std::to_string(blk) + " before it was complete");
     return;
   }
-  if (prot != b.is_protected) {
+  // A decoded block is protected after a chain start or a settled block
+  const std::vector<uint8_t> state = b.flags_known ? b.expected_flags : window_->nonzero_components(blk);
+  bool clean = true;
+  for (uint8_t f : state) clean &= f == 0;
+  auto previous = blocks_.find(blk - 1);
+  const bool after_settled = blk == chain_block_ || (previous != blocks_.end() && previous->second.settled);
+  const bool expect_protected = b.is_protected && after_settled;
+  b.settled = expect_protected || (b.is_protected && clean);
+  if (prot != expect_protected) {
     fail("block " + std::to_string(blk) + (prot ? " flagged protected" : " flagged unprotected"));
     return;
   }
