@@ -42,7 +42,11 @@ Transmit path
 
 The framer pushes frame words into the encoders as a valid-only stream and
 only when its output buffer has room for every word in flight, so the
-encoders never stall. Both encoders pass words of the other mode through
+encoders never stall. The buffer lets the framer run only as far ahead of the
+line as the pipeline needs (13 words in the full build, 9 in the lite build),
+also after a line stall. The payload count of a frame is fixed two words
+before the frame starts, so a longer lead would leave a client that was valid
+through the previous frame on the line with fewer than 238 words in the FIFO. Both encoders pass words of the other mode through
 unchanged, so they are simply chained.
 
 Receive path
@@ -101,13 +105,21 @@ is protected. The window memory stores the bit with each word's frame
 fields, and the deframer flags a client word with ``tuser[1]`` when any
 of its frame words had it, the same way as an early departure.
 
-Protection is decided in ``dsn_sched_period``. A block becomes protected when
-its last word arrives, but not if its flags were already taken for its
-departure (F_LEAD cycles before its first word leaves), since a block that
-starts to depart before it is complete is never decoded. Taking the flags
-also freezes the block. A flush clears the protection of every block that is
-not frozen. Frozen blocks have had their flags sent, and their remaining words
-leave with those flags.
+Whether a block is decoded is decided in ``dsn_sched_period``. A block
+becomes decoded when its last word arrives, but not if its flags were already
+taken for its departure (F_LEAD cycles before its first word leaves), since a
+block that starts to depart before it is complete never gets its row set
+decoded. Taking the flags also freezes the block. A flush clears the decoding
+of every block that is not frozen. Frozen blocks have had their flags sent,
+and their remaining words leave with those flags.
+
+Protection is decided later, in ``dsn_sched_flags``, when the flags are taken.
+A decoded block is protected after a chain start or after a settled block, and
+it settles itself when it is protected or its row set is all zero. The unit
+keeps one settled bit and block number per tag. The period module sends flag
+requests in block order (a block waits while the block before it is pending),
+so the bit of the previous block is always written before it is read, even
+when several blocks freeze at one period start.
 
 Two cases need care after a flush. When the lock comes back in the middle of
 a block, that block's start word arrived out of lock and made no record. The
