@@ -101,6 +101,7 @@ runner fails on any other failure and on a listed test that passes.
 | Last blocks before a line stop | `lof_half_decoded_window`: design and model agree word for word, but one word in the last blocks before the final line stop leaves with payload errors and no flag. Those blocks keep their protection although the stop leaves them fewer decode periods. This is data corruption, so the block is not fit for release. |
 | Bench of the 10^8-bit run | `post_fec_4.5e-3`: the per-period comparison of the correction counters waits four frame times for the first period start, which comes a few cycles later, so the run stops before it compares anything. |
 | Early-departure edge | `early_departure_edge_3841`: design and model agree word for word and in cycle, but the test expects every word to leave early at L 3,841, where the model keeps 2,390 client words on time. |
+| Test sizes after the settled rule | `lock_cold_staircase` and `row_flags_gapped` (also at L 3,561): design and model agree word for word, but the checks on how many words follow the vote, or how many leave unprotected, were sized for the earlier protection rule. |
 | Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
 | Cover points not reached | Four cover points have no hit (`dv/cover/known_gaps.txt`): a top-level overrun and its interrupt, a sequence still issuing at the next period start, and a veto of a row-side flip into a frozen block. |
 | Mutant m30 | It changes only the reset value of the transmit overhead's chain register and survives; its equivalence proof is not finished, so it stays a known survivor. Two other reset-value mutants are waived and m20 is proved equivalent with eqy. |
