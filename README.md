@@ -73,7 +73,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Post-FEC errors at pre-FEC BER 4.5e-3, RTL | none in 10^8 payload bits, bit-exact | 0 post-FEC payload errors and 0 unflagged wrong words in 1.018e8 payload bits after the 32-frame warm-up, at one word a cycle, data and flags bit-exact with the model, no overrun or early departure; CORR_ONES and CORR_ZEROS each read one less than the model (known issue) | `make test` (`post_fec_4.5e-3`) |
+| Post-FEC errors at pre-FEC BER 4.5e-3, RTL | none in 10^8 payload bits, bit-exact | 0 post-FEC payload errors and 0 unflagged wrong words in 1.018e8 payload bits after the 32-frame warm-up, at one word a cycle, data, flags and the correction counters after the drain equal to the model, no overrun or early departure. Measured with the form of the test that reads the counters after the drain; its per-period form does not run yet (known issue) | `make test` (`post_fec_4.5e-3`) |
 | Post-FEC errors at 4.5e-3, model only | none in 10^8 payload bits | 0 on each of 3 seeds of 1.0e8 bits (P = 4, VETO_PASSES = 2); 0, 5, 0 with P = 3 | `make model-ber` |
 | Receive latency at one word a cycle | constant, at most 2,940 cycles | 2,553 cycles (L 2,541 + D_RX 12) for every client word, also with gapped input | `make test` (`latency_*`) |
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
