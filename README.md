@@ -74,7 +74,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Post-FEC errors at pre-FEC BER 4.5e-3, RTL | none in 10^8 payload bits, bit-exact | 0 post-FEC payload errors and 0 unflagged wrong words in 1.018e8 payload bits after the 32-frame warm-up, at one word a cycle, data and flags bit-exact with the model, no overrun or early departure; CORR_ONES and CORR_ZEROS each read one less than the model (known issue) | `make test` (`post_fec_4.5e-3`) |
+| Post-FEC errors at pre-FEC BER 4.5e-3, RTL | none in 10^8 payload bits, bit-exact | 0 post-FEC payload errors and 0 unflagged wrong words in 1.018e8 payload bits after the 32-frame warm-up, at one word a cycle, data, flags and the correction counters after the drain equal to the model, no overrun or early departure. Measured with the form of the test that reads the counters after the drain; its per-period form does not run yet (known issue) | `make test` (`post_fec_4.5e-3`) |
 | Post-FEC errors at 4.5e-3, model only | none in 10^8 payload bits | 0 on each of 3 seeds of 1.0e8 bits (P = 4, VETO_PASSES = 2); 0, 5, 0 with P = 3 | `make model-ber` |
 | Receive latency at one word a cycle | constant, at most 2,940 cycles | 2,553 cycles (L 2,541 + D_RX 12) for every client word, also with gapped input | `make test` (`latency_*`) |
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
@@ -100,12 +100,10 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Loss of frame with a half-decoded window | `lof_half_decoded_window`: 58 wrong words reached the client without a flag, from the first decoded blocks after the cold lock and after the relock, whose row sets pair with a block that no row set corrected. The specification now protects a block only once the chain behind it has settled, and the model follows (no such word in its own runs); the design does not yet, so it still delivers those words unflagged and differs from the model in `tuser` and in the counters. This is data corruption, so the block is not fit for release. |
-| Protection after a lock | Every staircase test that compares with the model: the model flags the first decoded blocks after a lock (and after a flush or line stop) unprotected until one of them freezes clean, and the design still protects them, so the two differ in `tuser` and `UNCORR_ROWS` until the design follows the settled-chain rule. |
-| Line stop at the operating point | The blocks that are complete when the line stops keep their protection, although the stop cuts their decoding short. At 4.5e-3 the model's loss-of-frame self-test saw 3 wrong words without a flag in the last six frames before its final stop, which that test counts apart. The top-level tests count the last five blocks apart for the same reason. The rule for these blocks is not settled. |
-| Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: CORR_ONES and CORR_ZEROS each read one less than the model. The design counts two flips of one bit that meet in one memory write as none, and the specification counts both. `corr_counts_directed`, with 16 known errors, reads the counts that the stimulus gives. |
-| Cycle of an early departure | `early_departure`, `early_departure_edge_3841`: the specification has a word leave early in the arrival cycle of the 2,560th word after it. At *L* 4,000 the design leaves two cycles later, and at *L* 3,841 with two valid words in three it does not leave early at all (`EARLY_DEP` reads 0). |
-| Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
+| Last blocks before a line stop | `lof_half_decoded_window`: design and model agree word for word, but one word in the last blocks before the final line stop leaves with payload errors and no flag. Those blocks keep their protection although the stop leaves them fewer decode periods. This is data corruption, so the block is not fit for release. |
+| Bench of the 10^8-bit run | `post_fec_4.5e-3`: the per-period comparison of the correction counters waits four frame times for the first period start, which comes a few cycles later, so the run stops before it compares anything. |
+| Early-departure edge | `early_departure_edge_3841`: design and model agree word for word and in cycle, but the test expects every word to leave early at L 3,841, where the model keeps 2,390 client words on time. |
+| Test sizes after the settled rule | `lock_cold_staircase` and `row_flags_gapped` (also at L 3,561): design and model agree word for word, but the checks on how many words follow the vote, or how many leave unprotected, were sized for the earlier protection rule. |
 | Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
