@@ -88,11 +88,18 @@ module dsn_rx_aligner
   logic [WORD_W-1:0] newer;
   logic [WORD_W-1:0] older;
 
+  logic              newer_valid;
+
+  // The word before the first one after reset is unknown, so the first pair is not searched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_valid <= 1'b0;
+      newer_valid <= 1'b0;
+      pair_valid  <= 1'b0;
     end else begin
-      pair_valid <= in_valid;
+      if (in_valid) begin
+        newer_valid <= 1'b1;
+      end
+      pair_valid <= in_valid && newer_valid;
     end
   end
 
