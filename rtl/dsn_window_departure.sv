@@ -82,7 +82,9 @@ module dsn_window_departure
       if (lookup[PHASE_W-1:0] == '1) begin
         current_row <= next_row;
       end
-      if (lookup == '0) begin
+      // Set in the cycle before lookup reaches zero, so that the word of the first cycle after
+      // reset, which falls due when lookup is zero, is not masked
+      if (lookup == '1) begin
         started <= 1'b1;
       end
     end

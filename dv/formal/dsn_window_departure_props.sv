@@ -7,7 +7,8 @@ module dsn_window_departure_props #(
     parameter int unsigned LATENCY_W = 7,
     parameter int unsigned LATENCY_MIN = 64,
     parameter int unsigned LATENCY_MAX = (1 << LATENCY_W) - 1,
-    parameter bit FIRST_ARRIVAL = 1'b0,
+    // Arrivals only in the first cycle after reset
+    parameter bit FIRST_ONLY = 1'b0,
     // Delay line invariants for an induction
     parameter bit INVARIANTS = 1'b0
 ) (
@@ -73,9 +74,7 @@ module dsn_window_departure_props #(
     first_latency <= latency_i;
   end
 
-  // L is held for the whole run and lies in the range that the window is built for. A word
-  // in the first cycle after reset is never due, so that cycle is left out unless
-  // FIRST_ARRIVAL is set.
+  // L is held for the whole run and lies in the range that the window is built for
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
@@ -83,7 +82,7 @@ module dsn_window_departure_props #(
       assume (latency_i == first_latency);
     end
     assume (32'(latency_i) >= LATENCY_MIN && 32'(latency_i) <= LATENCY_MAX);
-    if (!FIRST_ARRIVAL && rst_n && age == '0) begin
+    if (FIRST_ONLY && age != '0) begin
       assume (!arrival_i);
     end
   end
@@ -142,9 +141,8 @@ module dsn_window_departure_props #(
 
       time_ok = (age >= AGE_W'(HISTORY) || now_q == LATENCY_W'(age))
           && (age == '0 || lookup_q == now_q - delay)
-          && started_q == (age > AGE_W'(delay))
-          && (age >= AGE_W'(HISTORY) || (history >> age) == '0)
-          && (FIRST_ARRIVAL || age == '0 || age >= AGE_W'(HISTORY) || !history[age-1'b1]);
+          && started_q == (age >= AGE_W'(delay))
+          && (age >= AGE_W'(HISTORY) || (history >> age) == '0);
 
       arrivals_ok = 1'b1;
       for (int unsigned i = 0; i < SLICE; i++) begin
