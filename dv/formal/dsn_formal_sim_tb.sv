@@ -75,6 +75,242 @@ module dsn_formal_sim_tb;
       .pop_i       (fifo_pop)
   );
 
+  // Store update queue, window flip queue and departure timing
+  localparam int unsigned DEPARTURE_W = 7;
+
+  logic                 [dsn_sched_pkg::UPD_PORTS-1:0]      update_valid;
+  dsn_sched_pkg::slot_t [dsn_sched_pkg::UPD_PORTS-1:0]      update_slot;
+  logic                 [dsn_sched_pkg::UPD_PORTS-1:0][1:0] update_entry;
+  logic                 [dsn_sched_pkg::UPD_PORTS-1:0][0:0] update_value;
+  dsn_sched_pkg::slot_t                                     update_watch_slot;
+  logic                 [                         1:0]      update_watch_entry;
+  logic                                                     update_ready;
+  logic                 [                         1:0]      flip_push;
+  logic                 [                         1:0][0:0] flip_row;
+  logic                 [                         1:0][2:0] flip_bit;
+  logic                                                     flip_sc;
+  logic                                                     flip_mixed;
+  logic                                                     flip_free;
+  logic                                                     flip_room;
+  logic                                                     flip_sc_idle;
+  logic                 [             DEPARTURE_W-1:0]      departure_latency;
+  logic                                                     departure_arrival;
+
+  dsn_store_queue_props #(
+      .DEPTH  (16),
+      .ENTRY_W(2),
+      .VALUE_W(1)
+  ) u_store_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid_i (update_valid),
+      .push_slot_i  (update_slot),
+      .push_entry_i (update_entry),
+      .push_value_i (update_value),
+      .watch_slot_i (update_watch_slot),
+      .watch_entry_i(update_watch_entry),
+      .ready_o      (update_ready)
+  );
+
+  dsn_window_rmw_props #(
+      .DEPTH (4),
+      .PUSHES(2),
+      .POPS  (2),
+      .ROWS  (2),
+      .WIDTH (8)
+  ) u_window_rmw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    (flip_push),
+      .push_row_i(flip_row),
+      .push_bit_i(flip_bit),
+      .push_sc_i (flip_sc),
+      .free_i    (flip_free),
+      .room_o    (flip_room),
+      .sc_idle_o (flip_sc_idle)
+  );
+
+  dsn_window_departure_props #(
+      .LATENCY_W  (DEPARTURE_W),
+      .LATENCY_MIN(64)
+  ) u_departure (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .latency_i(departure_latency),
+      .arrival_i(departure_arrival)
+  );
+
+  // Syndrome store at the formal size
+  localparam dsn_cfg_t STORE_CFG = DSN_CFG_FORMAL;
+  localparam int unsigned STORE_LANES = STORE_CFG.lanes;
+  localparam int unsigned STORE_LANE_W = $clog2(STORE_LANES);
+  localparam int unsigned STORE_BLOCK = STORE_CFG.block_size;
+  localparam int unsigned STORE_ROW_W = $clog2(STORE_BLOCK);
+  localparam int unsigned STORE_GROUP_W = $clog2(groups_per_set(STORE_CFG));
+  localparam int unsigned STORE_STATE_W = state_width(STORE_CFG);
+  localparam int unsigned STORE_PORTS = dsn_sched_pkg::UPD_PORTS;
+
+  typedef logic [STORE_STATE_W-1:0] store_state_t;
+
+  logic [1:0] store_row_valid;
+  dsn_sched_pkg::tag_t [1:0] store_row_block;
+  logic [1:0][STORE_ROW_W-1:0] store_row_index;
+  store_state_t [1:0] store_row_state;
+  dsn_sched_pkg::slot_t [dsn_sched_pkg::TAGS-1:0] store_tag_slot;
+  logic [dsn_sched_pkg::TAGS-1:0] store_tag_mapped;
+  logic store_col_valid;
+  dsn_sched_pkg::slot_t store_col_slot;
+  store_state_t [STORE_BLOCK-1:0] store_col_state;
+  logic store_clear_valid;
+  dsn_sched_pkg::slot_t store_clear_slot;
+  logic [STORE_LANES-1:0] store_own_valid;
+  dsn_sched_pkg::slot_t [STORE_LANES-1:0] store_own_slot;
+  logic [STORE_LANES-1:0][STORE_GROUP_W-1:0] store_own_entry;
+  store_state_t [STORE_LANES-1:0] store_own_value;
+  logic [STORE_LANES-1:0] store_fail;
+  logic [STORE_LANES-1:0][STORE_PORTS-1:0] store_upd_valid;
+  dsn_sched_pkg::slot_t [STORE_LANES-1:0][STORE_PORTS-1:0] store_upd_slot;
+  logic [STORE_LANES-1:0][STORE_PORTS-1:0][STORE_GROUP_W-1:0] store_upd_entry;
+  store_state_t [STORE_LANES-1:0][STORE_PORTS-1:0] store_upd_value;
+  dsn_sched_pkg::slot_t store_arriving_slot;
+  dsn_sched_pkg::slot_t store_watch_slot;
+  logic [STORE_ROW_W-1:0] store_watch_comp;
+  logic [STORE_LANES-1:0] store_lane_ready;
+  logic [dsn_sched_pkg::SLOTS-1:0] store_slot_busy;
+
+  dsn_syndrome_store_props #(
+      .QUEUE_DEPTH(16),
+      .ROWS_DRIVEN(2)
+  ) u_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .row_valid_i    (store_row_valid),
+      .row_block_i    (store_row_block),
+      .row_index_i    (store_row_index),
+      .row_state_i    (store_row_state),
+      .tag_slot_i     (store_tag_slot),
+      .tag_mapped_i   (store_tag_mapped),
+      .col_valid_i    (store_col_valid),
+      .col_slot_i     (store_col_slot),
+      .col_state_i    (store_col_state),
+      .clear_valid_i  (store_clear_valid),
+      .clear_slot_i   (store_clear_slot),
+      .own_valid_i    (store_own_valid),
+      .own_slot_i     (store_own_slot),
+      .own_entry_i    (store_own_entry),
+      .own_value_i    (store_own_value),
+      .fail_i         (store_fail),
+      .upd_valid_i    (store_upd_valid),
+      .upd_slot_i     (store_upd_slot),
+      .upd_entry_i    (store_upd_entry),
+      .upd_value_i    (store_upd_value),
+      .arriving_slot_i(store_arriving_slot),
+      .watch_slot_i   (store_watch_slot),
+      .watch_comp_i   (store_watch_comp),
+      .lane_ready_o   (store_lane_ready),
+      .slot_busy_o    (store_slot_busy)
+  );
+
+  // Lanes take updates up to two cycles after they last showed ready
+  logic [STORE_LANES-1:0][1:0] store_ready_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_ready_history <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < STORE_LANES; lane++) begin
+        store_ready_history[lane] <= {store_ready_history[lane][0], store_lane_ready[lane]};
+      end
+    end
+  end
+
+  // Slots cleared since reset, whose entries are known
+  logic [dsn_sched_pkg::SLOTS-1:0] store_cleared;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_cleared <= '0;
+    end else if (store_clear_valid) begin
+      store_cleared[store_clear_slot] <= 1'b1;
+    end
+  end
+
+  // Store stimulus within the scheduler's promises. An own clear carries the entry's
+  // present state and meets no other write of its set, rows that land in this cycle
+  // included, as the store's own assertions ask. A lane takes one row of each block parity
+  // a cycle.
+  task automatic drive_store();
+    logic [dsn_sched_pkg::SLOTS-1:0] touched;
+    store_row_valid = '0;
+    for (int unsigned index = 0; index < 2; index++) begin
+      store_row_valid[index] = $urandom_range(3) == 0;
+      store_row_block[index] = dsn_sched_pkg::tag_t'($urandom);
+      store_row_index[index] = STORE_ROW_W'($urandom);
+      store_row_state[index] = store_state_t'($urandom);
+    end
+    if (store_row_index[0][STORE_LANE_W-1:0] == store_row_index[1][STORE_LANE_W-1:0]
+        && store_row_block[0][0] == store_row_block[1][0]) begin
+      store_row_valid[1] = 1'b0;
+    end
+    for (int unsigned tag = 0; tag < dsn_sched_pkg::TAGS; tag++) begin
+      if ($urandom_range(63) == 0) begin
+        store_tag_mapped[tag] = $urandom_range(3) != 0;
+        store_tag_slot[tag]   = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+      end
+    end
+    store_arriving_slot = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    store_col_valid = $urandom_range(15) == 0;
+    store_col_slot = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    for (int unsigned comp = 0; comp < STORE_BLOCK; comp++) begin
+      store_col_state[comp] = store_state_t'($urandom);
+    end
+    store_clear_slot = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    store_clear_valid = $urandom_range(31) == 0 && !store_slot_busy[store_clear_slot];
+    touched = '0;
+    for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
+      if (u_store.u_store.row_valid_q[index]) begin
+        touched[u_store.u_store.row_q[index].slot] = 1'b1;
+      end
+    end
+    for (int unsigned lane = 0; lane < STORE_LANES; lane++) begin
+      for (int unsigned port = 0; port < STORE_PORTS; port++) begin
+        store_upd_valid[lane][port] = (store_lane_ready[lane] || store_ready_history[lane] != '0)
+            && $urandom_range(5) == 0;
+        store_upd_slot[lane][port] =
+            dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+        store_upd_entry[lane][port] = STORE_GROUP_W'($urandom);
+        store_upd_value[lane][port] = store_state_t'($urandom);
+        if (store_upd_valid[lane][port]) begin
+          touched[store_upd_slot[lane][port]] = 1'b1;
+        end
+      end
+    end
+    if (store_col_valid) begin
+      touched[store_col_slot] = 1'b1;
+    end
+    if (store_clear_valid) begin
+      touched[store_clear_slot] = 1'b1;
+    end
+    for (int unsigned lane = 0; lane < STORE_LANES; lane++) begin
+      store_own_slot[lane] = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+      store_own_entry[lane] = STORE_GROUP_W'($urandom);
+      store_own_valid[lane] = $urandom_range(7) == 0 && !touched[store_own_slot[lane]] &&
+          !store_slot_busy[store_own_slot[lane]] && store_cleared[store_own_slot[lane]];
+      store_own_value[lane] = store_entry(lane, store_own_slot[lane], store_own_entry[lane]);
+      store_fail[lane] = !store_own_valid[lane] && $urandom_range(7) == 0;
+    end
+  endtask
+
+  function automatic store_state_t store_entry(int unsigned lane, dsn_sched_pkg::slot_t slot,
+                                               logic [STORE_GROUP_W-1:0] entry);
+    case (lane)
+      0: return u_store.u_store.g_lane[0].u_lane.state_q[slot][entry];
+      1: return u_store.u_store.g_lane[1].u_lane.state_q[slot][entry];
+      2: return u_store.u_store.g_lane[2].u_lane.state_q[slot][entry];
+      default: return u_store.u_store.g_lane[3].u_lane.state_q[slot][entry];
+    endcase
+  endfunction
+
   // Distinct positions below a length
   function automatic logic [BCH_T-1:0][COMP_POS_W-1:0] pick_positions(int unsigned length);
     logic [BCH_T-1:0][COMP_POS_W-1:0] position;
@@ -99,6 +335,10 @@ module dsn_formal_sim_tb;
   int unsigned full_corrected;
   int unsigned full_injected;
   int unsigned fifo_pops;
+  int unsigned update_pops;
+  int unsigned flip_drains;
+  int unsigned departures;
+  int unsigned store_checks;
 
   task automatic tally(input bch_resp_t response, input logic injected, ref int unsigned corrected,
                        ref int unsigned corrected_injected);
@@ -116,6 +356,47 @@ module dsn_formal_sim_tb;
     full_corrected = 0;
     full_injected = 0;
     fifo_pops = 0;
+    update_pops = 0;
+    flip_drains = 0;
+    departures = 0;
+    store_checks = 0;
+    update_watch_slot = '0;
+    update_watch_entry = '0;
+    store_tag_mapped = '0;
+    store_tag_slot = '0;
+    store_watch_slot = '0;
+    store_watch_comp = '0;
+    store_row_valid = '0;
+    store_row_block = '0;
+    store_row_index = '0;
+    store_row_state = '0;
+    store_col_valid = 1'b0;
+    store_col_slot = '0;
+    store_col_state = '0;
+    store_clear_valid = 1'b0;
+    store_clear_slot = '0;
+    store_own_valid = '0;
+    store_own_slot = '0;
+    store_own_entry = '0;
+    store_own_value = '0;
+    store_fail = '0;
+    store_upd_valid = '0;
+    store_upd_slot = '0;
+    store_upd_entry = '0;
+    store_upd_value = '0;
+    store_arriving_slot = '0;
+    update_valid = '0;
+    update_slot = '0;
+    update_entry = '0;
+    update_value = '0;
+    flip_push = '0;
+    flip_row = '0;
+    flip_bit = '0;
+    flip_sc = 1'b1;
+    flip_mixed = 1'b0;
+    flip_free = 1'b0;
+    departure_latency = DEPARTURE_W'(64);
+    departure_arrival = 1'b0;
     rst_n = 1'b0;
     sync_rst_n = 1'b0;
     request = '0;
@@ -163,15 +444,54 @@ module dsn_formal_sim_tb;
       fifo_pop = u_fifo.head_valid && $urandom_range(3) != 0;
       fifo_pops += 32'(fifo_pop);
 
+      // Updates only while the lane is ready, flips only with room, L only in reset
+      update_pops += 32'(u_store_queue.pop.valid);
+      for (int unsigned port = 0; port < dsn_sched_pkg::UPD_PORTS; port++) begin
+        update_valid[port] = update_ready && $urandom_range(2) == 0;
+        update_slot[port]  = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+        update_entry[port] = 2'($urandom);
+        update_value[port] = 1'($urandom);
+      end
+      if (!rst_n) begin
+        update_watch_slot  = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+        update_watch_entry = 2'($urandom);
+        store_watch_slot   = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+        store_watch_comp   = STORE_ROW_W'($urandom);
+      end
+      store_checks += 32'(u_store.reset_seen && !store_slot_busy[store_watch_slot]
+          && u_store.expected != '0);
+      drive_store();
+      // Half the runs between resets push staircase flips only, the others mix in RS flips
+      flip_drains += 32'(flip_sc_idle && !u_window_rmw.rs_seen && u_window_rmw.expected != '0);
+      if (!rst_n) begin
+        flip_mixed = $urandom_range(1) == 0;
+      end
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        flip_push[lane] = flip_room && $urandom_range(3) == 0;
+        flip_row[lane]  = 1'($urandom);
+        flip_bit[lane]  = 3'($urandom);
+      end
+      flip_sc   = !flip_mixed || $urandom_range(1) == 0;
+      flip_free = $urandom_range(2) != 0;
+      departures += 32'(u_departure.due);
+      if (!rst_n) begin
+        departure_latency = DEPARTURE_W'($urandom_range(127, 64));
+      end
+      departure_arrival = $urandom_range(1) == 0;
+
       formal_count = 2'($urandom_range(DSN_CFG_FORMAL.t));
-      full_count   = 2'($urandom_range(DSN_CFG_FULL.t));
+      full_count = 2'($urandom_range(DSN_CFG_FULL.t));
     end
 
     $display("formal size: %0d corrected, %0d of them injected", formal_corrected, formal_injected);
     $display("full size: %0d corrected, %0d of them injected", full_corrected, full_injected);
     $display("client FIFO: %0d pops", fifo_pops);
+    $display("store queue: %0d pops, window flips: %0d drains, departures: %0d", update_pops,
+             flip_drains, departures);
+    $display("syndrome store: %0d nonzero settled checks", store_checks);
     if (formal_injected == 0 || full_injected == 0 || formal_corrected == formal_injected
-        || fifo_pops == 0) begin
+        || fifo_pops == 0 || update_pops == 0 || flip_drains == 0 || departures == 0
+        || store_checks == 0) begin
       $error("formal wrappers: stimulus did not reach corrected responses");
     end
     $finish;

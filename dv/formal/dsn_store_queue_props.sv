@@ -7,6 +7,8 @@ module dsn_store_queue_props #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned ENTRY_W = 2,
     parameter int unsigned VALUE_W = 1,
+    // Cycles after a ready in which the store may still push, as the store builds it
+    parameter int unsigned MARGIN = 2,
     // Queue invariants for an induction, left out of a bounded run
     parameter bit INVARIANTS = 1'b1,
     // Watched target for the proof, or -1 to leave it free
@@ -28,6 +30,7 @@ module dsn_store_queue_props #(
 
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned WAIT_W = $clog2(DEPTH + 2);
+  localparam int unsigned GROWTH = UPD_PORTS - 1;
 
   typedef struct packed {
     logic               valid;
@@ -36,7 +39,7 @@ module dsn_store_queue_props #(
     logic [VALUE_W-1:0] value;
   } upd_t;
 
-  logic                 queue_ready;
+  logic                 room;
   upd_t [UPD_PORTS-1:0] push;
   upd_t [UPD_PORTS-1:0] merged;
   upd_t                 pop;
@@ -59,32 +62,40 @@ module dsn_store_queue_props #(
       .upd_o(merged)
   );
 
+  // The offers are the updates before the merge, as the store gives them
   dsn_store_queue #(
-      .CFG  (dsn_fec_pkg::DSN_CFG_FORMAL),
-      .DEPTH(DEPTH),
-      .upd_t(upd_t)
+      .CFG   (dsn_fec_pkg::DSN_CFG_FORMAL),
+      .DEPTH (DEPTH),
+      .MARGIN(MARGIN),
+      .upd_t (upd_t)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_mode_i(1'b0),
       .push_i     (merged),
-      .ready_o    (queue_ready),
+      .offer_i    (push_valid_i),
+      .room_o     (room),
       .pop_o      (pop),
       .slot_busy_o(slot_busy),
       .level_o    (level)
   );
 
-  // The store may push up to two cycles after the queue last showed ready
-  logic [1:0] ready_history;
+  // The store registers the room flag as the lane ready, and its router may push up to two
+  // cycles after the ready it saw
+  logic              ready_q;
+  logic [MARGIN-1:0] ready_history;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ready_q       <= 1'b0;
       ready_history <= '0;
     end else begin
-      ready_history <= {ready_history[0], queue_ready};
+      ready_q       <= room;
+      ready_history <= (ready_history << 1) | MARGIN'(ready_q);
     end
   end
 
-  assign ready_o = queue_ready || ready_history != '0;
+  assign ready_o = ready_q || ready_history != '0;
 
   function automatic logic watched(upd_t upd);
     return upd.valid && upd.slot == watch_slot_i && upd.entry == watch_entry_i;
@@ -146,38 +157,6 @@ module dsn_store_queue_props #(
   assign pop_ok      = !pop.valid || pop.slot < SLOT_W'(SLOTS);
 
 `ifdef FORMAL
-  // Queue invariants that close the induction. They read the queue's own registers, so they
-  // belong to the proof only.
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-
-  logic [LEVEL_W-1:0] held_ones;
-  logic [LEVEL_W-1:0] held_count;
-  logic [LEVEL_W-1:0] reach;
-  logic               held_ok;
-
-  always_comb begin
-    held_ones  = '0;
-    held_count = '0;
-    reach      = '0;
-    held_ok    = 1'b1;
-    for (int unsigned offset = 0; offset < DEPTH; offset++) begin
-      upd_t item;
-      item = u_queue.entry_q[PTR_W'(u_queue.head_q+PTR_W'(offset))];
-      if (LEVEL_W'(offset) < level) begin
-        if (!item.valid || item.slot >= SLOT_W'(SLOTS)) begin
-          held_ok = 1'b0;
-        end
-        if (item.slot == watch_slot_i) begin
-          held_count += 1'b1;
-          reach = LEVEL_W'(offset + 1);
-        end
-        if (watched(item) && item.value != '0) begin
-          held_ones += 1'b1;
-        end
-      end
-    end
-  end
-
   logic first_cycle = 1'b1;
   slot_t first_slot;
   logic [ENTRY_W-1:0] first_entry;
@@ -215,7 +194,7 @@ module dsn_store_queue_props #(
     end
   end
 
-  // The store offers updates to live slots only, and only while the lane is ready
+  // The store offers updates to live slots only, and only within the ready margin
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
@@ -237,28 +216,84 @@ module dsn_store_queue_props #(
     end
   end
 
+  // The gate model clocks the array every cycle, so the array must only change in cycles
+  // that open the real gate
   always_comb begin
     if (rst_n) begin
       idle_p : assert (idle_ok);
       progress_p : assert (progress_ok);
       pop_slot_p : assert (pop_ok);
       level_p : assert (32'(level) <= DEPTH);
+      gate_p : assert (u_queue.bank_write == '0 || u_queue.any_push);
     end
   end
 
+  // Queue invariants that close the induction. Items sit in the array from the head on, and
+  // the newest one waits in the tail register instead.
   if (INVARIANTS) begin : g_invariants
+    localparam int unsigned PTR_W = $clog2(DEPTH);
+
+    logic [LEVEL_W-1:0] held_ones;
+    logic [LEVEL_W-1:0] held_count;
+    logic [LEVEL_W-1:0] reach;
+    logic               held_ok;
+
+    // Items are read by their offset from the head, so that a pop shifts every term by one
+    always_comb begin
+      held_ones  = '0;
+      held_count = '0;
+      reach      = '0;
+      held_ok    = 1'b1;
+      for (int unsigned offset = 0; offset < DEPTH; offset++) begin
+        slot_t               item_slot;
+        logic  [ENTRY_W-1:0] item_entry;
+        logic  [VALUE_W-1:0] item_value;
+        if (LEVEL_W'(offset + 1) == level) begin
+          item_slot  = u_queue.tail_item_q.slot;
+          item_entry = ENTRY_W'(u_queue.tail_item_q.entry);
+          item_value = VALUE_W'(u_queue.tail_item_q.value);
+        end else begin
+          item_slot  = u_queue.array_q[PTR_W'(u_queue.head_q+PTR_W'(offset))].slot;
+          item_entry = ENTRY_W'(u_queue.array_q[PTR_W'(u_queue.head_q+PTR_W'(offset))].entry);
+          item_value = VALUE_W'(u_queue.array_q[PTR_W'(u_queue.head_q+PTR_W'(offset))].value);
+        end
+        if (LEVEL_W'(offset) < level) begin
+          if (item_slot >= SLOT_W'(SLOTS)) begin
+            held_ok = 1'b0;
+          end
+          if (item_slot == watch_slot_i) begin
+            held_count += 1'b1;
+            reach = LEVEL_W'(offset + 1);
+          end
+          if (item_slot == watch_slot_i && item_entry == watch_entry_i && item_value != '0) begin
+            held_ones += 1'b1;
+          end
+        end
+      end
+    end
+
+    // A ready seen d cycles ago leaves room for MARGIN + 1 - d more cycles of full input
+    logic ready_ok;
+
+    always_comb begin
+      ready_ok = !ready_q || 32'(level) <= DEPTH - (MARGIN + 1) * GROWTH;
+      for (int unsigned age = 0; age < MARGIN; age++) begin
+        if (ready_history[age] && 32'(level) > DEPTH - (MARGIN - age) * GROWTH) begin
+          ready_ok = 1'b0;
+        end
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
+        legal_p : assert (held_ok);
         held_p :
-        assert (held_ok && pushed == VALUE_W'(marked)
-              && 32'(held_ones) == 32'(marked && popped == '0) && (popped == '0 || marked));
+        assert (pushed == VALUE_W'(marked) && 32'(held_ones) == 32'(marked && popped == '0)
+              && (popped == '0 || marked));
         held_count_p : assert (u_queue.slot_count_q[watch_slot_i] == held_count);
         pointers_p : assert (PTR_W'(u_queue.tail_q - u_queue.head_q) == PTR_W'(level));
         reach_p : assert (32'(busy_wait) + 32'(reach) <= DEPTH);
-        ready_p :
-        assert (queue_ready == (32'(level) <= DEPTH - 3 * UPD_PORTS)
-              && (!ready_history[0] || 32'(level) <= DEPTH - 2 * UPD_PORTS)
-              && (!ready_history[1] || 32'(level) <= DEPTH - UPD_PORTS));
+        ready_p : assert (ready_ok);
       end
     end
   end

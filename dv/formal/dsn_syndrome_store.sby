@@ -14,7 +14,7 @@ induction: depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top dsn_syndrome_store_props dsn_fec_pkg.sv dsn_gf_tables_pkg.sv dsn_sched_pkg.sv dsn_store_merge.sv dsn_store_queue.sv dsn_store_lane.sv dsn_syndrome_store.sv dsn_syndrome_store_props.sv \
+read_slang -D FORMAL --top dsn_syndrome_store_props dsn_fec_pkg.sv dsn_gf_tables_pkg.sv dsn_sched_pkg.sv dsn_clock_gate_formal.sv dsn_store_merge.sv dsn_store_queue.sv dsn_store_lane.sv dsn_syndrome_store.sv dsn_syndrome_store_props.sv \
 first: -G WATCH_SLOT=0 -G WATCH_COMP=0 \
 last: -G WATCH_SLOT=4 -G WATCH_COMP=15 \
 bounded: -G INVARIANTS=0
@@ -25,6 +25,7 @@ prep -top dsn_syndrome_store_props
 rtl/dsn_fec_pkg.sv
 rtl/dsn_gf_tables_pkg.sv
 rtl/dsn_sched_pkg.sv
+dv/formal/dsn_clock_gate_formal.sv
 rtl/dsn_store_merge.sv
 rtl/dsn_store_queue.sv
 rtl/dsn_store_lane.sv

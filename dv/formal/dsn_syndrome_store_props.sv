@@ -146,6 +146,7 @@ dsn_fec_pkg::DSN_CFG_FORMAL
   ) u_store (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_mode_i    (1'b0),
       .row_syn_i      (rows),
       .tag_slot_i     (tag_slot_i),
       .tag_mapped_i   (tag_mapped_i),
@@ -173,18 +174,22 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     return item.valid && item.slot == watch_slot_i && item.entry == watch_entry;
   endfunction
 
-  // Everything sent to the watched component since its slot was cleared
+  // Everything sent to the watched component since its slot was cleared. Arrival rows land
+  // one cycle after they come in, and a clear in that cycle removes them with the rest.
   state_t expected;
   state_t expected_next;
+  state_t row_arriving;
+  state_t row_landing;
 
   always_comb begin
-    expected_next = (clear_valid_i && clear_slot_i == watch_slot_i) ? '0 : expected;
+    row_arriving = '0;
     for (int unsigned index = 0; index < ROWS_DRIVEN; index++) begin
       if (row_valid_i[index] && tag_mapped_i[row_block_i[index]]
           && tag_slot_i[row_block_i[index]] == watch_slot_i && row_index_i[index] == watch_comp_i) begin
-        expected_next ^= row_state_i[index];
+        row_arriving ^= row_state_i[index];
       end
     end
+    expected_next = (clear_valid_i && clear_slot_i == watch_slot_i) ? '0 : expected ^ row_landing;
     if (col_valid_i && col_slot_i == watch_slot_i) begin
       expected_next ^= col_state_i[watch_comp_i];
     end
@@ -200,9 +205,11 @@ dsn_fec_pkg::DSN_CFG_FORMAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expected <= '0;
+      expected    <= '0;
+      row_landing <= '0;
     end else begin
-      expected <= expected_next;
+      expected    <= expected_next;
+      row_landing <= row_arriving;
     end
   end
 
@@ -227,94 +234,136 @@ dsn_fec_pkg::DSN_CFG_FORMAL
   assign flags_ok  = comp_nonzero[watch_slot_i][watch_comp_i] == (stored != '0);
 
 `ifdef FORMAL
+  // The gate model clocks every flop on each cycle, so the flops behind a gate must only
+  // change in cycles that open the real one. With a fixed target only its lane is checked,
+  // because the others cannot reach it.
+  logic [LANES-1:0] gates_ok;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gates
+    always_comb begin
+      gates_ok[lane] = (u_store.g_lane[lane].u_near_queue.bank_write == '0
+          || u_store.g_lane[lane].u_near_queue.any_push)
+          && (u_store.g_lane[lane].u_arriving_queue.bank_write == '0
+          || u_store.g_lane[lane].u_arriving_queue.any_push);
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (!u_store.g_lane[lane].u_lane.slot_written[slot]
+            && u_store.g_lane[lane].u_lane.state_next[slot]
+            != u_store.g_lane[lane].u_lane.state_q[slot]) begin
+          gates_ok[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (lane_driven(lane)) begin
+          gates_p : assert (gates_ok[lane]);
+        end
+      end
+    end
+  end
+
   if (INVARIANTS) begin : g_invariants
     // Queue invariants of the watched lane that close the induction. They read the queues' own
-    // registers, so they belong to the proof only.
+    // registers, so they belong to the proof only. Items sit from the head on, and the newest
+    // one waits in the tail register instead of the array.
     localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
     localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
-    typedef upd_t [QUEUE_DEPTH-1:0] queue_t;
+    // The queues hold entries and values at their full package widths
+    typedef struct packed {
+      slot_t                             slot;
+      logic [dsn_sched_pkg::GROUP_W-1:0] entry;
+      logic [dsn_fec_pkg::STATE_W-1:0]   value;
+    } item_t;
 
-    function automatic state_t queue_sum(queue_t entries, logic [PTR_W-1:0] head,
-                                         logic [LEVEL_W-1:0] level);
+    typedef item_t [QUEUE_DEPTH-1:0] queue_t;
+
+    typedef struct packed {
+      queue_t                        items;
+      item_t                         tail_item;
+      logic [PTR_W-1:0]              head;
+      logic [PTR_W-1:0]              tail;
+      logic [LEVEL_W-1:0]            level;
+      logic [LEVEL_W-1:0]            watch_count;
+      logic [SLOTS-1:0][LEVEL_W-1:0] counts;
+    } view_t;
+
+    function automatic item_t queue_item(view_t view, int unsigned offset);
+      if (LEVEL_W'(offset + 1) == view.level) begin
+        return view.tail_item;
+      end
+      return view.items[PTR_W'(view.head+PTR_W'(offset))];
+    endfunction
+
+    function automatic state_t queue_sum(view_t view);
       state_t sum;
+      item_t  item;
       sum = '0;
       for (int unsigned offset = 0; offset < QUEUE_DEPTH; offset++) begin
-        if (LEVEL_W'(offset) < level && watched(entries[PTR_W'(head+PTR_W'(offset))])) begin
-          sum ^= entries[PTR_W'(head+PTR_W'(offset))].value;
+        item = queue_item(view, offset);
+        if (LEVEL_W'(offset) < view.level && item.slot == watch_slot_i
+            && item.entry == dsn_sched_pkg::GROUP_W'(watch_entry)) begin
+          sum ^= state_t'(item.value);
         end
       end
       return sum;
     endfunction
 
-    function automatic logic [LEVEL_W-1:0] queue_count(queue_t entries, logic [PTR_W-1:0] head,
-                                                       logic [LEVEL_W-1:0] level);
-      logic [LEVEL_W-1:0] count;
+    // Pointers, level, live entries and the slot counts of one queue
+    function automatic logic queue_ok(view_t view);
+      logic  [LEVEL_W-1:0] count;
+      logic  [LEVEL_W-1:0] total;
+      logic                legal;
+      item_t               item;
       count = '0;
+      total = '0;
+      legal = 1'b1;
       for (int unsigned offset = 0; offset < QUEUE_DEPTH; offset++) begin
-        if (LEVEL_W'(offset) < level && entries[PTR_W'(head+PTR_W'(offset))].slot == watch_slot_i)
-        begin
-          count += 1'b1;
+        item = queue_item(view, offset);
+        if (LEVEL_W'(offset) < view.level) begin
+          legal &= item.slot < SLOT_W'(SLOTS);
+          if (item.slot == watch_slot_i) count += 1'b1;
         end
       end
-      return count;
-    endfunction
-
-    function automatic logic queue_legal(queue_t entries, logic [PTR_W-1:0] head,
-                                         logic [LEVEL_W-1:0] level);
-      for (int unsigned offset = 0; offset < QUEUE_DEPTH; offset++) begin
-        if (LEVEL_W'(offset) < level && (!entries[PTR_W'(head+PTR_W'(offset))].valid
-            || entries[PTR_W'(head+PTR_W'(offset))].slot >= SLOT_W'(SLOTS))) begin
-          return 1'b0;
-        end
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        total += view.counts[slot];
       end
-      return 1'b1;
-    endfunction
-
-    // Pointers, level, live entries and the watched set's count of one queue
-    function automatic logic queue_ok(queue_t entries, logic [PTR_W-1:0] head,
-                                      logic [PTR_W-1:0] tail, logic [LEVEL_W-1:0] level,
-                                      logic [LEVEL_W-1:0] watch_count);
-      return queue_legal(entries, head, level) && watch_count == queue_count(entries, head, level)
-          && PTR_W'(tail - head) == PTR_W'(level) && 32'(level) <= QUEUE_DEPTH;
+      return legal && view.watch_count == count && total == view.level
+          && PTR_W'(view.tail - view.head) == PTR_W'(view.level)
+          && 32'(view.level) <= QUEUE_DEPTH;
     endfunction
 
     logic   [LANES-1:0] queues_ok;
     state_t [LANES-1:0] queued;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_view
-      queue_t               near_entries;
-      logic   [  PTR_W-1:0] near_head;
-      logic   [  PTR_W-1:0] near_tail;
-      logic   [LEVEL_W-1:0] near_level;
-      logic   [LEVEL_W-1:0] near_count;
-      queue_t               arriving_entries;
-      logic   [  PTR_W-1:0] arriving_head;
-      logic   [  PTR_W-1:0] arriving_tail;
-      logic   [LEVEL_W-1:0] arriving_level;
-      logic   [LEVEL_W-1:0] arriving_count;
+      view_t near;
+      view_t arriving;
 
-      assign near_entries = u_store.g_lane[lane].u_near_queue.entry_q;
-      assign near_head = u_store.g_lane[lane].u_near_queue.head_q;
-      assign near_tail = u_store.g_lane[lane].u_near_queue.tail_q;
-      assign near_level = u_store.g_lane[lane].u_near_queue.level_q;
-      assign near_count = u_store.g_lane[lane].u_near_queue.slot_count_q[watch_slot_i];
-      assign arriving_entries = u_store.g_lane[lane].u_arriving_queue.entry_q;
-      assign arriving_head = u_store.g_lane[lane].u_arriving_queue.head_q;
-      assign arriving_tail = u_store.g_lane[lane].u_arriving_queue.tail_q;
-      assign arriving_level = u_store.g_lane[lane].u_arriving_queue.level_q;
-      assign arriving_count = u_store.g_lane[lane].u_arriving_queue.slot_count_q[watch_slot_i];
+      always_comb begin
+        for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+          near.items[index]     = u_store.g_lane[lane].u_near_queue.array_q[index];
+          arriving.items[index] = u_store.g_lane[lane].u_arriving_queue.array_q[index];
+        end
+        near.tail_item       = u_store.g_lane[lane].u_near_queue.tail_item_q;
+        near.head            = u_store.g_lane[lane].u_near_queue.head_q;
+        near.tail            = u_store.g_lane[lane].u_near_queue.tail_q;
+        near.level           = u_store.g_lane[lane].u_near_queue.level_q;
+        near.counts          = u_store.g_lane[lane].u_near_queue.slot_count_q;
+        near.watch_count     = near.counts[watch_slot_i];
+        arriving.tail_item   = u_store.g_lane[lane].u_arriving_queue.tail_item_q;
+        arriving.head        = u_store.g_lane[lane].u_arriving_queue.head_q;
+        arriving.tail        = u_store.g_lane[lane].u_arriving_queue.tail_q;
+        arriving.level       = u_store.g_lane[lane].u_arriving_queue.level_q;
+        arriving.counts      = u_store.g_lane[lane].u_arriving_queue.slot_count_q;
+        arriving.watch_count = arriving.counts[watch_slot_i];
+      end
 
-      assign queued[lane] = queue_sum(
-          near_entries, near_head, near_level
-      ) ^ queue_sum(
-          arriving_entries, arriving_head, arriving_level
-      );
-      assign queues_ok[lane] = queue_ok(
-          near_entries, near_head, near_tail, near_level, near_count
-      ) && queue_ok(
-          arriving_entries, arriving_head, arriving_tail, arriving_level, arriving_count
-      );
+      assign queued[lane]    = queue_sum(near) ^ queue_sum(arriving);
+      assign queues_ok[lane] = queue_ok(near) && queue_ok(arriving);
     end
 
     always_comb begin
@@ -389,7 +438,8 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     end
   end
 
-  // What the scheduler promises the store
+  // What the scheduler and the arrival unit promise the store. A lane takes one row of each
+  // block parity a cycle.
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
@@ -404,6 +454,14 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       assume (watch_comp_i == ROW_W'(WATCH_COMP));
     end
     assume (arriving_slot_i < SLOT_W'(SLOTS));
+    for (int unsigned index = 0; index < ROWS_DRIVEN; index++) begin
+      for (int unsigned other = index + 1; other < ROWS_DRIVEN; other++) begin
+        if (row_valid_i[index] && row_valid_i[other]
+            && row_index_i[index][LANE_W-1:0] == row_index_i[other][LANE_W-1:0]) begin
+          assume (row_block_i[index][0] != row_block_i[other][0]);
+        end
+      end
+    end
     if (col_valid_i) begin
       assume (col_slot_i < SLOT_W'(SLOTS));
     end

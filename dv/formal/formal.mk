@@ -14,19 +14,19 @@ FORMAL_PROOFS := \
 	bch_decoder.order_full \
 	bch_decoder.decode_formal \
 	tx_client_fifo.depth_8 \
+	store_queue.small_first \
+	syndrome_store.bounded_first \
+	window_rmw.small \
 	window_departure.latency_64 \
 	window_departure.latency_100 \
-	window_departure.latency_127
+	window_departure.latency_127 \
+	window_departure.first_arrival
 
-# Proofs too slow for the formal target: the production-size decoder, the unbounded store
-# proofs, and the queue and departure proofs left free. The store queue, store and window
-# flip queue wrappers were written against those units before their clock gates, registered
-# queue ready and staircase flip count, and do not build on the present RTL.
+# Proofs too slow for the formal target: the production-size decoder, the store queue at its
+# production depth, the unbounded store proofs, and the departure proof left free
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.target_first \
-	syndrome_store.bounded_first \
-	window_rmw.small \
 	store_queue.target_last \
 	store_queue.target_free \
 	syndrome_store.target_first \
@@ -46,7 +46,19 @@ FORMAL_SIM_RTL := \
 	rtl/macros/fakeram7_256x32.sv \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
+	rtl/dsn_sched_pkg.sv \
+	rtl/dsn_clock_gate.sv \
+	rtl/dsn_store_merge.sv \
+	rtl/dsn_store_queue.sv \
+	rtl/dsn_store_lane.sv \
+	rtl/dsn_syndrome_store.sv \
+	rtl/dsn_window_rmw.sv \
+	rtl/dsn_window_departure.sv \
 	$(FORMAL_DIR)/dsn_bch_decoder_props.sv \
+	$(FORMAL_DIR)/dsn_store_queue_props.sv \
+	$(FORMAL_DIR)/dsn_syndrome_store_props.sv \
+	$(FORMAL_DIR)/dsn_window_rmw_props.sv \
+	$(FORMAL_DIR)/dsn_window_departure_props.sv \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
 	$(FORMAL_DIR)/dsn_reset_sync_props.sv \
 	$(FORMAL_DIR)/dsn_formal_sim_tb.sv
@@ -109,14 +121,19 @@ $(FORMAL_BUILD)/sim.result:
 	fi
 
 # The concurrent forms once more in the project's simulator, whose command line tools/flow.mk
-# gives as the function sim_run (file list, top, seed)
+# gives as the function sim_run (file list, top, seed, modules started from random values).
+# The store lane's entries have no reset, and in four states the lane's gate check compares
+# X with X until the scheduler has cleared every slot, so the lane starts from random values,
+# as flops do on power-up.
+FORMAL_SIM_RANDOM_START := dsn_store_lane
+
 $(FORMAL_BUILD)/sim/files.f: $(FORMAL_SIM_RTL)
 	@mkdir -p $(FORMAL_BUILD)/sim
 	@printf '%s\n' $(FORMAL_SIM_RTL) > $@
 
 formal-sim-sv: $(FORMAL_BUILD)/sim/files.f
 	@if [ -z '$(value sim_run)' ]; then echo "formal-sim-sv: tools/flow.mk defines no sim_run"; exit 1; fi
-	$(call sim_run,$(FORMAL_BUILD)/sim/files.f,dsn_formal_sim_tb,$(FORMAL_SIM_SEED))
+	$(call sim_run,$(FORMAL_BUILD)/sim/files.f,dsn_formal_sim_tb,$(FORMAL_SIM_SEED),$(FORMAL_SIM_RANDOM_START))
 
 $(FORMAL_BUILD)/sim-sv.result:
 	@mkdir -p $(FORMAL_BUILD)/sim
