@@ -102,7 +102,7 @@ runner fails on any other failure and on a listed test that passes.
 | Correction counters in the 10^8-bit run | `post_fec_4.5e-3`: data and flags are bit-exact and no payload error is left, but CORR_ONES and CORR_ZEROS each read one less than the model. |
 | Cycle of an early departure | `early_departure`: every early word has the model's data and flags but leaves two cycles after the model's cycle. The specification gives no cycle for an early departure, so it has to settle which side is right. |
 | Payload count after a client stop | `tx_client_stop` (full build): after the client FIFO drains and the client resumes, a frame carries N = 235 although the client was valid for the whole previous frame. |
-| Word in the first cycle after reset | A word arriving in the first cycle after reset never fell due in the window memory. The start flag is now set one cycle earlier and `window_departure.first_arrival` passes, but the top-level tests have not yet been run on the change. |
+| Word in the first cycle after reset | A word arriving in the first cycle after reset never fell due in the window memory. The start flag is now set one cycle earlier and `window_departure.first_arrival` passes. On the change, the four `latency_*` tests and `reset_rx_traffic` pass with the latency unchanged at 2,553 cycles, but the whole top-level CI set has not yet been run to its end, so the line stays until it has. |
 | Cover points not reached | Four cover points have no hit (`dv/cover/known_gaps.txt`): a top-level overrun and its interrupt, a sequence still issuing at the next period start, and a veto of a row-side flip into a frozen block. |
 | Mutant m30 | It changes only the reset value of the transmit overhead's chain register and survives; its equivalence proof is not finished, so it stays a known survivor. Two other reset-value mutants are waived and m20 is proved equivalent with eqy. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded only at 8 entries with a one-cycle ready margin; at the store's 16 entries and two cycles (`store_queue.target_first`, `make formal-slow`) the proof was undecided after 20 minutes. The whole store is proved only up to step 5 after reset. |
