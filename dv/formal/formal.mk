@@ -14,7 +14,7 @@ FORMAL_PROOFS := \
 	bch_decoder.order_full \
 	bch_decoder.decode_formal \
 	tx_client_fifo.depth_8 \
-	store_queue.small_first \
+	store_queue.target_first \
 	syndrome_store.bounded_first \
 	window_rmw.small \
 	window_departure.latency_64 \
@@ -22,11 +22,12 @@ FORMAL_PROOFS := \
 	window_departure.latency_127 \
 	window_departure.first_arrival
 
-# Proofs too slow for the formal target: the production-size decoder, the store queue at its
-# production depth, the unbounded store proofs, and the departure proof left free
+# Proofs left out of the formal target: the production-size decoder, the store queue at a
+# smaller depth and with other targets, the unbounded store proofs, and the departure proof
+# left free
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
-	store_queue.target_first \
+	store_queue.small_first \
 	store_queue.target_last \
 	store_queue.target_free \
 	syndrome_store.target_first \
