@@ -81,7 +81,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
 | Coverage | 90% of lines and branches, every cover point | 93.9% of lines and 98.6% of branches merged over the unit benches and both builds; 42 of 46 cover points hit, 4 listed as known gaps | `make coverage` |
-| Formal | invariants proved at small size | 8 proofs and 2 simulation runs pass (component decoder, reset synchronizer, client FIFO, window departure timing); the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
+| Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries, syndrome store bounded at 6 steps, window flip queue, window departure timing), each passing in a single run (the decoder, synchronizer and FIFO proofs in an earlier run, on RTL unchanged since); a whole `make formal` run of this set was not timed; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), m34 a known survivor (a branch that no build elaborates). In the last run of the whole table the m30 proof stopped on an ABC assertion, and m30 then passed alone with the proof in its present form | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check on the whole netlist fails: the receive client outputs are unknown from cycle 313, after the aligner first confirms the frame (known issue); `loop_ber0_full` passes in each of seven builds that together take every unit netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
@@ -104,11 +104,11 @@ runner fails on any other failure and on a listed test that passes.
 | Bench of the 10^8-bit run | `post_fec_4.5e-3`: the per-period comparison of the correction counters waits four frame times for the first period start, which comes a few cycles later, so the run stops before it compares anything. |
 | Early-departure edge | `early_departure_edge_3841`: design and model agree word for word and in cycle, but the test expects every word to leave early at L 3,841, where the model keeps 2,390 client words on time. |
 | Test sizes after the settled rule | `lock_cold_staircase` and `row_flags_gapped` (also at L 3,561): design and model agree word for word, but the checks on how many words follow the vote, or how many leave unprotected, were sized for the earlier protection rule. |
-| Word in the first cycle after reset | The formal proof `window_departure.first_arrival` shows that a word arriving in the first cycle after reset never falls due in the window memory. The aligner cannot deliver a word that early, so no top-level test shows it; the proposed fix sets the start flag one cycle earlier. |
+| Word in the first cycle after reset | A word arriving in the first cycle after reset never fell due in the window memory. The start flag is now set one cycle earlier and `window_departure.first_arrival` passes. On the change, the four `latency_*` tests and `reset_rx_traffic` pass with the latency unchanged at 2,553 cycles, but the whole top-level CI set has not yet been run to its end, so the line stays until it has. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
 | Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. |
-| Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L from 64 to 127 (unbounded, `make formal`). Proofs of one store update queue, the whole store at the formal size and the window flip queue passed on earlier RTL, but their wrappers predate the store's clock gates and new queue ports and the window's staircase flip count, so they do not build now and stand in `make formal-slow`, failing. |
+| Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
 | Layout | Only `dsn_bch_decoder`, `dsn_rx_aligner` and `dsn_rx_deframer` have been routed clean (`make pnr`). The other units have not been laid out since the decode core's timing changed, and equivalence and gate-level simulation of routed netlists have not been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
