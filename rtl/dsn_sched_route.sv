@@ -80,8 +80,13 @@ module dsn_sched_route #(
   // Targets and ranks on the way in. The vetoes come late in the cycle, so ranks and picks
   // follow the flips that the decoders offer, and the vetoes only clear valid bits. A vetoed
   // flip leaves its port empty for one wave. A flip's rank is a popcount of pairwise lane
-  // compares, so no count runs through the flips in order.
+  // compares, so no count runs through the flips in order. A row position p lands on entry
+  // p - 510, whose low bits are those of p + 2, so both targets are formed beside the half
+  // compare.
+  localparam int unsigned ROW_OFFSET = (1 << COMP_W) - BLOCK_SIZE;
+
   entry_t incoming;
+  logic [UPDATES-1:0][LANES-1:0] hit;
 
   always_comb begin
     incoming           = '0;
@@ -91,21 +96,26 @@ module dsn_sched_route #(
     incoming.has_prev  = result_i.has_prev;
     incoming.has_next  = result_i.has_next;
     incoming.group     = result_i.group;
+    hit                = '0;
 
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
         int unsigned index;
+        // verilator lint_off UNUSEDSIGNAL
+        // Targets are below 510, so the top position bits only set the half.
         logic [COMP_POS_W-1:0] position;
+        // verilator lint_on UNUSEDSIGNAL
         logic column_half;
         logic has_set;
-        // verilator lint_off UNUSEDSIGNAL
-        // Targets are below 510, so their top bits are zero.
-        logic [COMP_POS_W-1:0] target;
-        // verilator lint_on UNUSEDSIGNAL
+        logic [COMP_W-1:0] column_target;
+        logic [COMP_W-1:0] row_target;
+        logic [COMP_W-1:0] target;
         index = lane * FLIPS_PER_COMP + flip;
         position = result_i.flip_position[lane][flip];
         column_half = position < COMP_POS_W'(BLOCK_SIZE);
-        target = column_half ? position : position - COMP_POS_W'(BLOCK_SIZE);
+        column_target = position[COMP_W-1:0];
+        row_target = position[COMP_W-1:0] + COMP_W'(ROW_OFFSET);
+        target = column_half ? column_target : row_target;
         // a set that has no slot takes no crossing update
         has_set = column_half ? result_i.has_prev : result_i.has_next;
         incoming.offered[index] = offered_i[lane][flip] && has_set;
@@ -113,6 +123,11 @@ module dsn_sched_route #(
         incoming.column_half[index] = column_half;
         incoming.lane[index] = target[LANE_W-1:0];
         incoming.entry[index] = target[COMP_W-1:LANE_W];
+        for (int unsigned other = 0; other < LANES; other++) begin
+          hit[index][other] = incoming.offered[index] && (column_half
+              ? column_target[LANE_W-1:0] == LANE_W'(other)
+              : row_target[LANE_W-1:0] == LANE_W'(other));
+        end
       end
     end
 
@@ -137,10 +152,87 @@ module dsn_sched_route #(
     end
   end
 
+  // Ranks for a direct pick. Only the first wave leaves in the cycle of arrival, so a flip
+  // needs to know no more than whether 0, 1, 2, 3 or at least 4 earlier flips share its
+  // lane. We count that as a tally (bit k set for at least k + 1) in a prefix over the 16
+  // decoder lanes, which is far shorter than the full popcount.
+  typedef logic [UPD_PORTS-1:0] tally_t;
+  localparam int unsigned PREFIX_LEVELS = $clog2(LANES);
+
+  function automatic tally_t tally_add(tally_t left, tally_t right);
+    tally_t sum;
+    for (int unsigned bit_index = 0; bit_index < UPD_PORTS; bit_index++) begin
+      sum[bit_index] = left[bit_index] || right[bit_index];
+      for (int unsigned low = 0; low < bit_index; low++) begin
+        sum[bit_index] = sum[bit_index] || (left[low] && right[bit_index-1-low]);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic [LANES-1:0][UPD_PORTS-1:0][UPDATES-1:0] direct_chosen;
+  logic [LANES-1:0]                             direct_any;
+  logic [LANES-1:0]                             direct_over;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tally
+    tally_t [PREFIX_LEVELS:0][LANES-1:0] prefix;
+    logic   [    UPDATES-1:0]            over;
+
+    // Kogge-Stone prefix over the decoder lanes, three flips each
+    for (genvar source = 0; source < LANES; source++) begin : g_source
+      logic   [FLIPS_PER_COMP-1:0] source_hit;
+      tally_t [FLIPS_PER_COMP-1:0] seen;
+      tally_t [  FLIPS_PER_COMP:0] total;
+
+      assign total[0] = '0;
+
+      for (genvar flip = 0; flip < FLIPS_PER_COMP; flip++) begin : g_flip
+        localparam int unsigned INDEX = source * FLIPS_PER_COMP + flip;
+        logic [UPD_PORTS:0] at_least;
+
+        assign source_hit[flip] = hit[INDEX][lane];
+        if (flip + 1 < int'(FLIPS_PER_COMP)) begin : g_next
+          assign seen[flip+1] = tally_add(seen[flip], tally_t'(source_hit[flip]));
+        end
+        assign total[flip+1] = tally_add(total[flip], tally_t'(source_hit[flip]));
+        assign at_least = {seen[flip], 1'b1};
+        for (genvar port = 0; port < UPD_PORTS; port++) begin : g_port
+          assign direct_chosen[lane][port][INDEX] = source_hit[flip] && at_least[port]
+              && !at_least[port+1];
+        end
+        assign over[INDEX] = source_hit[flip] && seen[flip][UPD_PORTS-1];
+      end
+
+      if (source == 0) begin : g_first
+        assign seen[0] = '0;
+      end else begin : g_later
+        assign seen[0] = prefix[PREFIX_LEVELS][source-1];
+      end
+
+      assign prefix[0][source] = total[FLIPS_PER_COMP];
+    end
+
+    for (genvar level = 0; level < PREFIX_LEVELS; level++) begin : g_level
+      for (genvar source = 0; source < LANES; source++) begin : g_span
+        if (source < (1 << level)) begin : g_copy
+          assign prefix[level+1][source] = prefix[level][source];
+        end else begin : g_add
+          assign prefix[level+1][source] = tally_add(
+              prefix[level][source-(1<<level)], prefix[level][source]
+          );
+        end
+      end
+    end
+
+    assign direct_any[lane]  = prefix[PREFIX_LEVELS][LANES-1][0];
+    assign direct_over[lane] = |over;
+  end
+
   // Group buffer. An arriving group is picked at once when the buffer and the pick register
   // are empty, and goes straight into the pick register when only the buffer is.
   logic                 pick_valid_q  /*verilator public_flat_rd*/;
   logic                 pop;
+  logic                 pick_pop;
   entry_t [  DEPTH-1:0] buffer_q;
   logic   [  PTR_W-1:0] read_q;
   logic   [  PTR_W-1:0] write_q;
@@ -151,9 +243,11 @@ module dsn_sched_route #(
   logic                 load;
 
   assign direct = result_i.valid && level_q == '0 && !pick_valid_q;
-  assign bypass = result_i.valid && level_q == '0 && pick_valid_q && pop;
+  // A direct pick never meets the buffer or the pick register, so these take the pop of the
+  // pick register alone and stay off the path of the arriving ranks
+  assign bypass = result_i.valid && level_q == '0 && pick_valid_q && pick_pop;
   assign push   = result_i.valid && !direct && !bypass;
-  assign load   = level_q != '0 && (!pick_valid_q || pop);
+  assign load   = level_q != '0 && (!pick_valid_q || pick_pop);
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -173,7 +267,7 @@ module dsn_sched_route #(
     end
   end
 
-  // The next group with its deltas
+  // A group with its deltas
   typedef struct packed {
     slot_t                          slot;
     slot_t                          prev_slot;
@@ -189,92 +283,114 @@ module dsn_sched_route #(
     logic [LANES-1:0][WAVE_W-1:0]   waves;
   } pick_t;
 
-  entry_t next_group;
-  pick_t  next_pick;
-
-  assign next_group = (level_q != '0) ? buffer_q[read_q] : incoming;
-
-  always_comb begin
-    next_pick           = '0;
-    next_pick.slot      = next_group.slot;
-    next_pick.prev_slot = next_group.prev_slot;
-    next_pick.next_slot = next_group.next_slot;
-    next_pick.has_prev  = next_group.has_prev;
-    next_pick.has_next  = next_group.has_next;
-    next_pick.offered   = next_group.offered;
-    next_pick.valid     = next_group.valid;
-    next_pick.lane      = next_group.lane;
-    next_pick.port      = next_group.port;
-    next_pick.wave      = next_group.wave;
-    next_pick.waves     = next_group.waves;
+  function automatic pick_t pick_of(entry_t group);
+    pick_t pick;
+    pick           = '0;
+    pick.slot      = group.slot;
+    pick.prev_slot = group.prev_slot;
+    pick.next_slot = group.next_slot;
+    pick.has_prev  = group.has_prev;
+    pick.has_next  = group.has_next;
+    pick.offered   = group.offered;
+    pick.valid     = group.valid;
+    pick.lane      = group.lane;
+    pick.port      = group.port;
+    pick.wave      = group.wave;
+    pick.waves     = group.waves;
     for (int unsigned index = 0; index < UPDATES; index++) begin
       logic [COMP_W-1:0] source;
-      source = {next_group.group, LANE_W'(index / FLIPS_PER_COMP)};
-      next_pick.update[index].valid = 1'b1;
-      next_pick.update[index].slot = next_group.column_half[index] ? next_group.prev_slot
-          : next_group.next_slot;
-      next_pick.update[index].entry = next_group.entry[index];
-      next_pick.update[index].value = next_group.column_half[index] ? COL_DELTA[source]
-          : ROW_DELTA[source];
+      source = {group.group, LANE_W'(index / FLIPS_PER_COMP)};
+      pick.update[index].valid = 1'b1;
+      pick.update[index].slot = group.column_half[index] ? group.prev_slot : group.next_slot;
+      pick.update[index].entry = group.entry[index];
+      pick.update[index].value = group.column_half[index] ? COL_DELTA[source] : ROW_DELTA[source];
     end
-  end
+    return pick;
+  endfunction
+
+  // The arriving group and the buffer head each take their own delta lookup, so the buffer
+  // multiplexer stays off the path of a direct pick.
+  pick_t direct_pick;
+  pick_t head_pick;
+
+  assign direct_pick = pick_of(incoming);
+  assign head_pick   = pick_of(buffer_q[read_q]);
 
   // Pick, from the register or from the arriving group. Lane readiness is sampled a cycle
   // before the pick and the updates leave from registers a cycle after it, which the store
   // covers with two cycles of margin on its ready.
   pick_t                                         pick_q;
-  pick_t                                         current;
   logic                                          current_valid;
   logic  [LANES-1:0][   WAVE_W-1:0]              wave_q;
   logic  [LANES-1:0]                             ready_q;
+  logic  [LANES-1:0]                             pick_send;
+  logic  [LANES-1:0]                             pick_finish;
+  logic  [LANES-1:0]                             direct_send;
+  logic  [LANES-1:0]                             direct_finish;
   logic  [LANES-1:0]                             send;
-  logic  [LANES-1:0]                             finish;
-  logic  [LANES-1:0][UPD_PORTS-1:0][UPDATES-1:0] chosen;
-  logic  [UPD_W-1:0][  UPDATES-1:0]              update_bits;
+  logic  [LANES-1:0][UPD_PORTS-1:0][UPDATES-1:0] pick_chosen;
+  upd_t  [LANES-1:0][UPD_PORTS-1:0]              pick_upd;
+  upd_t  [LANES-1:0][UPD_PORTS-1:0]              direct_upd;
   upd_t  [LANES-1:0][UPD_PORTS-1:0]              upd_d;
   upd_t  [LANES-1:0][UPD_PORTS-1:0]              upd_q;
 
-  assign current       = direct ? next_pick : pick_q;
   assign current_valid = direct || pick_valid_q;
 
+  // A direct pick finds every wave counter at zero
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic more;
-      more = current_valid && wave_q[lane] < current.waves[lane];
-      send[lane] = more && ready_q[lane];
-      finish[lane] = !more || (send[lane] && wave_q[lane] + WAVE_W'(32'd1) == current.waves[lane]);
+      more = pick_valid_q && wave_q[lane] < pick_q.waves[lane];
+      pick_send[lane] = more && ready_q[lane];
+      pick_finish[lane] = !more
+          || (pick_send[lane] && wave_q[lane] + WAVE_W'(32'd1) == pick_q.waves[lane]);
+      direct_send[lane] = direct_any[lane] && ready_q[lane];
+      direct_finish[lane] = !direct_any[lane] || (ready_q[lane] && !direct_over[lane]);
     end
   end
 
-  assign pop = current_valid && finish == '1;
+  assign send     = direct ? direct_send : pick_send;
+  assign pick_pop = pick_valid_q && pick_finish == '1;
+  assign pop      = direct ? direct_finish == '1 : pick_pop;
 
   // Each output port is an AND-OR over the flips that chose it. The valid bit comes from the
   // accepted flips alone, which arrive last.
+  function automatic upd_t upd_select(logic [UPDATES-1:0] chosen, upd_t [UPDATES-1:0] update,
+                                      logic [UPDATES-1:0] valid);
+    upd_t upd;
+    for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
+      logic [UPDATES-1:0] update_bits;
+      for (int unsigned index = 0; index < UPDATES; index++) begin
+        update_bits[index] = update[index][bit_index];
+      end
+      upd[bit_index] = |(chosen & update_bits);
+    end
+    upd.valid = |(chosen & valid);
+    return upd;
+  endfunction
+
   always_comb begin
-    chosen = '0;
+    pick_chosen = '0;
     for (int unsigned index = 0; index < UPDATES; index++) begin
       logic [LANE_W-1:0] lane;
-      lane = current.lane[index];
-      if (current.offered[index] && send[lane] && current.wave[index] == wave_q[lane]) begin
-        chosen[lane][current.port[index]][index] = 1'b1;
-      end
-      for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
-        update_bits[bit_index][index] = current.update[index][bit_index];
+      lane = pick_q.lane[index];
+      if (pick_q.offered[index] && pick_send[lane] && pick_q.wave[index] == wave_q[lane]) begin
+        pick_chosen[lane][pick_q.port[index]][index] = 1'b1;
       end
     end
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
-          upd_d[lane][port][bit_index] = |(chosen[lane][port] & update_bits[bit_index]);
-        end
-        upd_d[lane][port].valid = |(chosen[lane][port] & current.valid);
+        pick_upd[lane][port] = upd_select(pick_chosen[lane][port], pick_q.update, pick_q.valid);
+        direct_upd[lane][port] = ready_q[lane] ?
+            upd_select(direct_chosen[lane][port], direct_pick.update, direct_pick.valid) : '0;
+        upd_d[lane][port] = direct ? direct_upd[lane][port] : pick_upd[lane][port];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load || bypass || (direct && !pop)) begin
-      pick_q <= next_pick;
+    if (load || bypass || direct) begin
+      pick_q <= load ? head_pick : direct_pick;
     end
   end
 
@@ -312,10 +428,10 @@ module dsn_sched_route #(
       done_has_next_q <= 1'b0;
     end else begin
       done_q          <= pop;
-      done_prev_q     <= current.prev_slot;
-      done_next_q     <= current.next_slot;
-      done_has_prev_q <= current.has_prev;
-      done_has_next_q <= current.has_next;
+      done_prev_q     <= direct ? result_i.prev_slot : pick_q.prev_slot;
+      done_next_q     <= direct ? result_i.next_slot : pick_q.next_slot;
+      done_has_prev_q <= direct ? result_i.has_prev : pick_q.has_prev;
+      done_has_next_q <= direct ? result_i.has_next : pick_q.has_next;
     end
   end
 
@@ -328,6 +444,12 @@ module dsn_sched_route #(
   assign empty_o         = level_q == '0 && !pick_valid_q && !done_q;
 
 `ifndef SYNTHESIS
+  // verilator lint_off UNUSEDSIGNAL
+  pick_t current;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign current = direct ? direct_pick : pick_q;
+
   no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> level_q < LEVEL_W'(DEPTH) || load);
 
@@ -342,13 +464,39 @@ module dsn_sched_route #(
     assert_ports_distinct = 1'b1;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        if ($countones(chosen[lane][port]) > 1) assert_ports_distinct = 1'b0;
+        if ($countones(pick_chosen[lane][port]) > 1) assert_ports_distinct = 1'b0;
+        if ($countones(direct_chosen[lane][port]) > 1) assert_ports_distinct = 1'b0;
       end
     end
   end
 
   ports_distinct_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_ports_distinct);
+
+  // The tally of a direct pick agrees with the full ranks of the arriving group
+  logic assert_tally;
+  always_comb begin
+    assert_tally = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (direct_over[lane] != (incoming.waves[lane] > WAVE_W'(32'd1))) assert_tally = 1'b0;
+      if (direct_any[lane] != (incoming.waves[lane] != '0)) assert_tally = 1'b0;
+      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+        for (int unsigned index = 0; index < UPDATES; index++) begin
+          if (direct_chosen[lane][port][index] != (incoming.offered[index]
+              && incoming.lane[index] == LANE_W'(lane) && incoming.wave[index] == '0
+              && incoming.port[index] == PORT_W'(port))) begin
+            assert_tally = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  direct_tally_a :
+  assert property (@(posedge clk) disable iff (!rst_n) assert_tally);
+
+  idle_waves_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_valid_q |-> wave_q == '0);
 
   // Every valid flip of a group leaves exactly once before the group is done
   int unsigned assert_sent_q;
