@@ -95,11 +95,11 @@ assembled netlist timed as one design):
      - Worst setup slack (ps)
      - Total negative slack (ps)
    * - Full (``rtl/dsn_fec_syn.f``)
-     - 2,745,442
+     - 2,829,081
      - 417,221
-     - 462,092
-     - -150
-     - -9,127
+     - 471,741
+     - +136
+     - 0
    * - Lite (``rtl/dsn_fec_lite_syn.f``), earlier RTL
      - 3,099,064
      - 369,595
@@ -107,11 +107,12 @@ assembled netlist timed as one design):
      - -284
      - -652,454
 
-The full build was synthesized on the RTL of this release but for the last
-change to the scheduler's slot eviction (see below). The lite build was
+The full build was synthesized on the RTL of this release. Its worst path
+runs from the aligner's ``out_frame`` register into the scheduler's row flags
+(``u_flags.rows_q``). The lite build was
 synthesized once, on earlier RTL whose window memory still missed by 284 ps,
 and has not been run again. The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
-and 11 ``fakeram7_256x32`` macros, and 18,980 cells of the top's own logic.
+and 11 ``fakeram7_256x32`` macros, and 18,989 cells of the top's own logic.
 The slacks time data pins and outputs with the reported-slack model (ideal
 clocks, wires by fan-out). Recovery at the asynchronous resets is reported
 apart and left out of these figures, because the synchronized resets are
@@ -149,12 +150,12 @@ whole-top figures above assemble:
      - +508
      - +9
    * - ``dsn_window_scheduler``
-     - 421,166
+     - 504,805
      - 79,528
-     - 60,616
-     - -604
-     - +195
-     - +67
+     - 70,265
+     - -109
+     - +528
+     - +55
    * - ``dsn_window_memory``
      - 374,828
      - 58,664
@@ -304,24 +305,17 @@ the slow corner, of ``make synth`` for the whole top and of
      - Slack (ps)
      - Proposed RTL change
    * - ``dsn_window_scheduler``
-     - ``u_route.level_q`` to ``u_route.upd_q`` (whole top, every one of its
-       failing endpoints)
-     - -150
-     - The router picks a group straight from its input when it is idle, and
-       otherwise from the buffer head. The buffer-head multiplexer, steered
-       by the level, feeds the direct-pick multiplexer and the delta lookup
-       in front of ``upd_q``. Give the direct pick its own delta lookup on
-       the incoming group number, so that the buffer multiplexer leaves this
-       path, and compare the raw position bits (with the offset of the row
-       half) beside the half compare. Two attempts were made on this unit's
-       paths, so this is listed rather than changed.
-   * - ``dsn_window_scheduler``
-     - ``resp_i`` to ``u_route.upd_q`` (alone)
-     - -604
-     - The unit's 1,031 ps input budget in front of the direct pick. At the
-       top ``resp_i`` comes from the output registers of the component
-       decoders and the path does not fail. The change above also takes the
-       ranking off this path.
+     - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
+     - -109
+     - The unit's 1,031 ps input budget in front of the full ranks of an
+       arriving group (pairwise lane compares and a popcount of up to 47
+       bits) and the write into the 32 buffer entries. At the top ``resp_i``
+       comes from the output registers of the component decoders and the
+       path does not fail. To close it at the unit too, keep groups unranked
+       in the buffer and rank the buffer head when it is loaded, and compare
+       the raw lane bits of each pair of flips for each pair of halves beside
+       the half compares. That change was written but neither synthesized
+       nor tested.
    * - ``dsn_syndrome_store``
      - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
      - -200
@@ -330,6 +324,24 @@ the slow corner, of ``make synth`` for the whole top and of
        register and the path does not fail. To close it at the unit too,
        register the queue's bank items and write enables for one cycle and
        forward from that stage to the head read.
+
+The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
+by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
+direct pick of its own. When the router is idle, an arriving group sends its
+first wave in the same cycle, and that wave now comes from the arriving group
+alone: its own delta lookup, and a tally of at most four earlier flips per
+lane, counted in a prefix over the 16 decoder lanes, in place of the full
+ranks. The buffer head feeds only the pick register, and the pick register's
+own wave is selected against the direct one at the output. The cycle timing
+of the router's outputs is unchanged. An assertion in ``dsn_sched_route``
+checks the tally against the full ranks in every cycle of simulation. The
+whole top then meets with +136 ps, and the worst path of the scheduler alone
+that is not on an input is +528 ps. The list of the scheduler's 300 worst
+endpoints holds only the router's buffer and pick registers, so other input
+paths of the unit alone are not seen there. In an earlier run on nearly the
+same RTL (only the router's pop differed) ``u_issue.budget_q`` from
+``group_nonzero_i`` missed by 134 ps and ``u_flags.rows_q`` from
+``col_load_i`` by 95 ps, both input budgets of the unit alone.
 
 The window memory's path from ``u_flip_in.pending`` to the flip queues, which
 missed by 284 ps, was closed by an intake register in front of each macro's
@@ -342,10 +354,9 @@ What was not run
 - ``make synth`` takes a unit's earlier netlist when its elaboration, script,
   constraints and libraries are unchanged, because the synthesis tool gives
   the same netlist for the same inputs. The full-build figures above come
-  from one such run, in which every unit whose RTL had changed was
-  synthesized again. The last change to the scheduler's slot eviction after a
-  flush (a tag and slot compare in ``dsn_sched_period``) came after that run
-  and was not synthesized.
+  from one such run, in which the scheduler was synthesized again and every
+  other unit's netlist was taken from an earlier run whose elaboration
+  matched.
 - The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
