@@ -314,16 +314,18 @@ the slow corner, of ``make synth`` for the whole top and of
        path does not fail. To close it at the unit too, keep groups unranked
        in the buffer and rank the buffer head when it is loaded, and compare
        the raw lane bits of each pair of flips for each pair of halves beside
-       the half compares. That change was written but neither synthesized
-       nor tested.
+       the half compares.
    * - ``dsn_syndrome_store``
      - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
      - -200
      - The input budget in front of the two merges and the placement into
        the queue array. At the top ``upd_i`` comes from the router's output
        register and the path does not fail. To close it at the unit too,
-       register the queue's bank items and write enables for one cycle and
-       forward from that stage to the head read.
+       register the placed items with their places and write enables, write
+       the banks from that stage in the next cycle, and let the head read take
+       an item from the stage until it is in the array. About 900 ps of the
+       path lie in the bank choice after the placement, which this cut takes
+       off and a register on the bank items would not.
 
 The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
 by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
