@@ -325,7 +325,13 @@ the slow corner, of ``make synth`` for the whole top and of
        the banks from that stage in the next cycle, and let the head read take
        an item from the stage until it is in the array. About 900 ps of the
        path lie in the bank choice after the placement, which this cut takes
-       off and a register on the bank items would not.
+       off and a register on the bank items would not. A trial of this cut,
+       not adopted because it has not been simulated, gave -175 ps in
+       ``make synth-unit-dsn_syndrome_store``. The worst path then ran from
+       ``upd_i`` through the merges and the room check into the
+       ``lane_ready_o`` register, and register to register fell from +508 ps to
+       +241 ps through the head read, so the room check needs a cut of its
+       own as well.
 
 The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
 by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
