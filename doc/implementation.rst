@@ -11,11 +11,26 @@ kept in ``tools/``, whose README gives their versions.
 Constraints
 -----------
 
-There is one clock, ``clk``, at 3,125 ps (320 MHz), with 60 ps of
-uncertainty. Every data port has a maximum delay of a third of the period
-(1,031 ps) and a minimum delay of 20 ps, on inputs and outputs alike. When a
-unit is built alone, its ports take the same budgets, which is pessimistic
-where the neighbour drives or captures the port with a register.
+There is one clock, ``clk``, at 3,125 ps (320 MHz). Setup is checked with
+60 ps of clock uncertainty and hold with 20 ps. After the clock tree is built
+the skew between the registers of a unit is timed from the tree itself, so the
+hold margin only covers the skew to a neighbour's leaves and on-chip
+variation at the fast corner. With 60 ps on hold as well, every
+register-to-register copy missed hold at the fast corner, where a register's
+clock-to-output is about 30 ps, and layout spent most of its buffers on that.
+
+Every data port has a maximum delay of a third of the period (1,031 ps). The
+minimum delay of an output is 20 ps. An input of a unit is always driven by a
+register of its neighbour on the same clock tree, so its minimum delay is that
+register's shortest clock-to-output at the fast corner (30 ps, a
+``DFFHQNx1`` with one load), and both input delays are counted from the clock
+at one of the unit's own registers rather than at the port. Counted from the
+port, an input would change a whole tree insertion delay (up to 617 ps in the
+window memory) before the unit's registers see the edge, and every input would
+need a chain of hold buffers as long as that. The synthesis tool takes that
+register's clock as ideal, so its figures do not change. When a unit is built
+alone its outputs take the same budgets as at the top, which is pessimistic
+where the neighbour captures the port with a register.
 
 There are two exceptions. ``rst_n`` is a false path, because it is asserted
 asynchronously and reaches the logic only through the reset synchronizers,

@@ -1,12 +1,24 @@
-# Routing and corner timing of a finished layout
+# Routing, router DRC and corner timing of a finished layout
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+set block [ord::get_db_block]
+
+# Cells without fill
+set cells 0
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  if {![string match FILLER* $master] && ![string match DECAP* $master]} {
+    incr cells
+  }
+}
+puts "layout_checks cells $cells"
+
 # Signal nets with two or more pins and no wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
@@ -18,6 +30,23 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "layout_checks unrouted_nets $unrouted"
+
+# The router writes one entry per violation left after its last iteration. An
+# empty file means none, a missing one that the router never finished.
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_report]} {
+  set handle [open $drc_report r]
+  set text [read $handle]
+  close $handle
+  set violations [regexp -all -line {^\s*violation type} $text]
+  if {$violations == 0 && [string trim $text] ne ""} {
+    puts "layout_checks drc_report_unread $drc_report"
+  } else {
+    puts "layout_checks drc_violations $violations"
+  }
+} else {
+  puts "layout_checks drc_report_missing $drc_report"
+}
 
 foreach corner $::env(CORNERS) {
   puts [format "layout_checks corner %s setup_ws %.2f setup_tns %.2f hold_ws %.2f hold_tns %.2f" \
@@ -33,4 +62,7 @@ foreach corner $::env(CORNERS) {
   puts "layout_checks paths $corner hold"
   report_checks -path_delay min -corner $corner -group_path_count 5 -format end
 }
+report_checks -path_delay max -corner WC -group_path_count 1
 report_checks -path_delay min -corner BC -group_path_count 1
+report_clock_skew -corner BC
+puts "layout_checks done"
