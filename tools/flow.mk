@@ -66,7 +66,7 @@ SYN_PARAMS_dsn_window_scheduler := OUTSTANDING=32
 # Command put before each run of a large unit and of the assembled top, such as a lock
 # where several people share a machine
 SYN_LOCK ?=
-SYN_LARGE_UNITS := dsn_syndrome_store dsn_window_scheduler dsn_window_memory dsn_sc_encoder \
+SYN_LARGE_UNITS := dsn_syndrome_store dsn_window_scheduler dsn_window_memory dsn_sc_encoder dsn_rx_rs_stage \
                    dsn_sc_arrival dsn_rs_decoder
 # Folders of unit netlists of other builds that the top may take where they match
 SYN_UNITS_FROM ?=
@@ -177,12 +177,33 @@ pnr-checks:
 	  RUN_SCRIPT=$(abspath syn/layout_checks.tcl) RUN_LOG_NAME_STEM=layout_checks > /dev/null
 	@grep '^layout_checks' $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/layout_checks.log
 	@grep -h 'Number of violations' $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log | tail -1
-	@awk '/^layout_checks unrouted_nets/ { found++; if ($$3 != 0) bad = 1 } \
-	      /^layout_checks corner/ { found++; if ($$5 < 0 || $$9 < 0) bad = 1 } \
-	      END { exit (found == 3 && !bad) ? 0 : 1 }' \
-	  $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/layout_checks.log
-	@grep -h 'Number of violations' $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/5_2_route.log \
-	  | tail -1 | grep -q 'violations = 0\.$$'
+	tclsh syn/layout_summary.tcl $(PNR_WORK)/logs/asap7 $(PNR_UNIT)
+
+# Every unit, smallest first, each to a finished layout, its checks and its
+# equivalence proof. A unit that fails is recorded and the next one started;
+# the summary at the end fails on any of them.
+PNR_UNITS ?= dsn_regs dsn_err_inserter dsn_bch_decoder dsn_rx_aligner dsn_rx_deframer \
+             dsn_tx_rs_stage dsn_tx_framer dsn_sc_encoder dsn_rx_rs_stage dsn_sc_arrival \
+             dsn_window_memory dsn_window_scheduler dsn_syndrome_store
+
+.PHONY: pnr-units pnr-summary
+
+pnr-units:
+	@mkdir -p $(SYN_BUILD)
+	@: > $(SYN_BUILD)/pnr_units.txt
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr-units: $$unit $$(date -u +%H:%M)"; \
+	  if $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit > $(SYN_BUILD)/pnr_$$unit.log 2>&1; \
+	  then layout=pass; else layout=fail; fi; \
+	  if $(MAKE) --no-print-directory equiv PNR_UNIT=$$unit > $(SYN_BUILD)/equiv_$$unit.log 2>&1; \
+	  then proof=pass; else proof=fail; fi; \
+	  echo "$$unit layout $$layout equiv $$proof" | tee -a $(SYN_BUILD)/pnr_units.txt; \
+	done
+	$(MAKE) --no-print-directory pnr-summary
+	@! grep -q fail $(SYN_BUILD)/pnr_units.txt
+
+pnr-summary:
+	tclsh syn/layout_summary.tcl $(PNR_WORK)/logs/asap7 $(PNR_UNITS)
 
 # Equivalence of the routed netlist of PNR_UNIT with its RTL. The checker
 # refuses inputs in its own folder, so they go one folder below it.
