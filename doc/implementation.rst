@@ -84,15 +84,75 @@ whose detailed routing would not finish in the time we have.
 
 Two scripts in ``syn/`` extend the flow with OpenROAD commands only.
 ``post_cts.tcl`` repairs hold again after the clock tree with a higher buffer
-limit, because wide register-to-register copies miss hold at the fast corner
-and the flow's own repair stops at its limit. ``layout_checks.tcl`` counts
-signal nets without wires and reports worst setup and hold slack at each
-corner. After a finished layout ``make pnr`` fails on an unrouted net, a
-router DRC violation or a negative slack at either corner.
+limit, because wide register-to-register copies can miss hold at the fast
+corner and the flow's own repair stops at its limit. ``layout_checks.tcl``
+counts cells, signal nets without wires and the entries of the router's DRC
+report, and reports worst setup and hold slack at each corner. A third,
+``layout_summary.tcl``, reads those figures for one unit or many and fails on
+an unrouted net, a router DRC violation, a negative slack at either corner, or
+a check log or DRC report that is missing or cut short. ``make pnr`` runs it
+on its unit after a finished layout.
 
 ``make equiv`` proves the routed netlist of ``PNR_UNIT`` (without fill and
 tap cells) equal to its RTL, with registers free to move, and fails on any
 answer other than a proof.
+
+``make pnr-units`` takes every unit of ``PNR_UNITS`` in turn, smallest first,
+through ``make pnr`` and ``make equiv``, and ``make pnr-summary`` then gives
+one line per unit and fails if any unit missed. The units are the ones that
+``make synth`` builds apart, with three changes. The register file
+``dsn_regs`` (with the performance monitor inside it) and the error inserter
+are laid out on their own, although ``make synth`` builds them as part of the
+top's logic. The RS codecs are laid out in their stage wrappers
+(``dsn_tx_rs_stage``, ``dsn_rx_rs_stage``), which add the delay line of the
+bypassed word. The sixteen component decoders are laid out as one
+``dsn_bch_decoder``.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+The whole top is far too large for one layout, and the syndrome store (about
+800,000 cells) and the scheduler (about 420,000) are the largest units. We
+tried which smaller values of ``dsn_fec_pkg::dsn_cfg_t`` build, by elaborating
+each large unit with the value set in the package and synthesizing the ones
+that elaborated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration (block, field, t, lanes)
+     - Elaborates
+     - Refused
+     - Store after synthesis
+   * - 510, GF(2^10), 3, 16 (full)
+     - every unit
+     -
+     - 795,424 cells, -200 ps
+   * - 510, GF(2^10), 3, 4
+     - store, component decoder
+     - scheduler (48 flips a group, power-of-two router ports)
+     - 496,197 cells, -214 ps
+   * - 510, GF(2^10), 3, 8
+     - store, component decoder
+     - scheduler (as above)
+     - not run
+   * - 128, GF(2^8), 3, 4
+     - store
+     - scheduler (510-bit blocks), arrival and encoder (510 x 510 over
+       GF(2^10)), component decoder (locator tables for GF(2^10), t = 3)
+     - 167,238 cells, -10 ps
+   * - 16, GF(2^5), 2, 4 (formal size)
+     - store, component decoder
+     - scheduler, arrival, encoder (as above)
+     - 33,943 cells, -108 ps
+
+The window memory, the arrival unit and the encoder read no field of the
+struct, so they elaborate to the same unit at every size, and only the full
+size exists for them. The scheduler builds at the full size only. The store
+builds at every size we tried, but misses at each of them on the same path as
+at the full size (``upd_i`` into a lane, see Failing paths), which is its
+input budget and does not shrink with the store. The component decoder at the
+formal size takes the t = 2 locator, which is not the one of the product.
 
 Results
 -------
