@@ -38,7 +38,7 @@ elab-lite:
 # Synthesis at the slow corner
 
 LAYPNR  ?= laypnr
-EQCHECK ?= equiv
+EQCHECK ?= eqcheck
 
 SYN_BUILD     := $(BUILD)/syn_flow
 SYN_FILE_LIST ?= rtl/dsn_fec_syn.f
