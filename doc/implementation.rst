@@ -301,7 +301,9 @@ on the way to the parity bits. The cycle timing of the unit is unchanged, so
 the transmit line is the same word for word. The worst path in the layout
 estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 
-Layout, from ``make pnr PNR_UNIT=NAME``:
+Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME`` with
+``PNR_CORES=4`` (run by ``make pnr-units``), and the proof of the routed
+netlist from ``make equiv PNR_UNIT=NAME``:
 
 .. list-table::
    :header-rows: 1
@@ -313,54 +315,71 @@ Layout, from ``make pnr PNR_UNIT=NAME``:
      - Hold slack WC / BC (ps)
      - Router DRC
      - Unrouted nets
+     - Equivalence
+   * - ``dsn_regs``
+     - routed, GDS
+     - 3,405
+     - +705 / +848
+     - +9 / +7
+     - 0
+     - 0
+     - proved
+   * - ``dsn_err_inserter``
+     - routed, GDS
+     - 13,738
+     - +805 / +891
+     - +21 / +14
+     - 0
+     - 0
+     - proved
    * - ``dsn_bch_decoder``
      - routed, GDS
-     - 15,168
-     - +1,532 / +1,846
-     - +81 / +6
+     - 13,787
+     - +1,531 / +1,913
+     - +24 / +11
      - 0
      - 0
+     - proved
    * - ``dsn_rx_aligner``
      - routed, GDS
-     - 40,072
-     - +1,108 / +1,797
-     - +76 / +4
+     - 26,219
+     - +1,122 / +1,823
+     - +17 / +5
      - 0
      - 0
+     - proved
    * - ``dsn_rx_deframer``
      - routed, GDS
-     - 59,408
-     - +481 / +1,309
-     - +76 / +5
+     - 34,534
+     - +914 / +1,488
+     - +9 / +5
      - 0
      - 0
-   * - ``dsn_rs_encoder``
-     - global route (``PNR_STAGE=grt``)
-     - 59,032
-     - +1,079 (worse corner)
-     - +4 (worse corner)
-     - not routed
-     - not routed
-   * - ``dsn_window_memory``
-     - clock tree, stopped
-     - not counted
-     - +1 (after the clock tree)
-     - -126 when stopped
-     - not routed
-     - not routed
+     - proved
+   * - ``dsn_tx_rs_stage``
+     - routed, GDS
+     - 45,288
+     - +1,439 / +1,717
+     - +16 / +6
+     - 0
+     - 0
+     - proved
+   * - ``dsn_tx_framer``
+     - routed, GDS
+     - 89,926
+     - +544 / +733
+     - +15 / +14
+     - 0
+     - 0
+     - proved
 
-Cells after layout count standard cells with tap cells and without fill. At
-global route the flow gives one slack over both corners, with wires from the
-global router. Most of
-the growth is hold buffers. In ``dsn_rx_aligner`` 15,944 of the 40,072 cells
-and in ``dsn_rx_deframer`` 28,147 of the 59,408 are buffers that timing repair
-inserted. A register-to-register copy of a 512-bit word misses hold at the
-fast corner because the 60 ps of clock uncertainty, which the constraints
-apply to hold as well, is longer than the clock-to-output delay of a register
-there (about 37 ps). ``dsn_bch_decoder`` needed 1,577.
-
-The three routed units were proved equal to their RTL by
-``make equiv PNR_UNIT=NAME``.
+Cells after layout count standard cells with tap cells and without fill.
+Every unit was laid out at the full size of the configuration. With hold
+apart from setup and the inputs counted from the unit's own clock tree, hold
+repair after the clock tree inserted 778 buffers in ``dsn_rx_aligner`` and 15
+in ``dsn_rx_deframer``. Under the earlier constraints, with 60 ps on hold and
+inputs counted from the port, timing repair had added 15,944 and 28,147
+buffers to these two units, most of them for hold.
 
 Failing paths
 -------------
@@ -424,16 +443,16 @@ What was not run
 - The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- Layout was run for five units. Three finished, ``dsn_rs_encoder`` was
-  taken to global routing only, to try that stage, and ``dsn_window_memory``
-  was stopped after 23 minutes in the clock tree step. Setup was met there
-  (+1 ps at the slow corner), but the flow's hold repair stopped at its limit
-  of 45,549 buffers with hold short by up to 354 ps at
-  ``u_flip_in.input_flip``. The second repair had added 9,421 buffers and
-  brought that to 126 ps when it was stopped. The clock reaches the
-  registers of this unit up to 617 ps after the port, while an input may
-  change 20 ps after the edge, so every input path needs a long chain of
-  hold buffers. The other six units were not laid out. These layouts were
-  made before the later RTL changes and were not repeated.
-- ``make equiv`` was run on the three routed units only.
+- Layout was run only for the units that can be laid out before the
+  scheduler's timing fix: the registers, the error inserter, the component
+  decoder, the aligner, the deframer, the framer and the two RS stages. The
+  syndrome store, the scheduler, the window memory, the arrival unit and the
+  staircase encoder were not laid out on this RTL and these constraints. The
+  RS decoder stage (``dsn_rx_rs_stage``, 267,178 cells after synthesis) was
+  started last and stopped in synthesis, before its layout began, for lack
+  of time.
+- The store was not laid out at a reduced size. Selecting one needs a
+  configuration value in the package that the layout's file list can pick,
+  which is not there yet, and the store misses its input budget at every
+  size that builds (see Reduced sizes).
 - No gate-level simulation of a netlist was run.

@@ -84,6 +84,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 proved equivalent with eqy, m28 and m32 waived (reset values only), m30 a known survivor | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed: worst slack -150 ps, total -9,127 ps, all in the flip router (`level_q` to `upd_q`); 2,745,442 cells, 417,221 registers, 462,092 µm² for the full build | `make synth` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer`, each laid out alone at the full size; the decode core (store, scheduler), window memory, arrival unit, staircase encoder and RS decoder stage not laid out | `make pnr-units`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
@@ -107,7 +108,7 @@ runner fails on any other failure and on a listed test that passes.
 | Mutant m30 | It changes only the reset value of the transmit overhead's chain register and survives; its equivalence proof is not finished, so it stays a known survivor. Two other reset-value mutants are waived and m20 is proved equivalent with eqy. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L from 64 to 127 (unbounded, `make formal`). Proofs of one store update queue, the whole store at the formal size and the window flip queue passed on earlier RTL, but their wrappers predate the store's clock gates and new queue ports and the window's staircase flip count, so they do not build now and stand in `make formal-slow`, failing. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
-| Layout | Only `dsn_bch_decoder`, `dsn_rx_aligner` and `dsn_rx_deframer` have been routed clean (`make pnr`). The other units have not been laid out since the decode core's timing changed, and gate-level simulation and equivalence of routed netlists have not been run. |
+| Layout | Laid out clean and proved equal to the RTL: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer` (`make pnr-units`). The syndrome store, the scheduler, the window memory, the arrival unit, the staircase encoder and the RS decoder stage have not been laid out on this RTL. The scheduler builds only at the full size, and the store, which also builds smaller (`doc/implementation.rst`, Reduced sizes), misses timing alone on a path from its input ports at every size. No gate-level simulation of a routed netlist has been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
 | CI time | CI runs the proofs and the mutant table beside the tests. A full CI run of this state was not timed to its end; the parts took about 24 minutes for the top-level tests and 23 minutes for the mutant table on a loaded machine, so CI is above the half hour aimed at. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
