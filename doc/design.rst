@@ -42,7 +42,11 @@ Transmit path
 
 The framer pushes frame words into the encoders as a valid-only stream and
 only when its output buffer has room for every word in flight, so the
-encoders never stall. Both encoders pass words of the other mode through
+encoders never stall. The buffer lets the framer run only as far ahead of the
+line as the pipeline needs (13 words in the full build, 9 in the lite build),
+also after a line stall. The payload count of a frame is fixed two words
+before the frame starts, so a longer lead would leave a client that was valid
+through the previous frame on the line with fewer than 238 words in the FIFO. Both encoders pass words of the other mode through
 unchanged, so they are simply chained.
 
 Receive path
@@ -101,13 +105,21 @@ is protected. The window memory stores the bit with each word's frame
 fields, and the deframer flags a client word with ``tuser[1]`` when any
 of its frame words had it, the same way as an early departure.
 
-Protection is decided in ``dsn_sched_period``. A block becomes protected when
-its last word arrives, but not if its flags were already taken for its
-departure (F_LEAD cycles before its first word leaves), since a block that
-starts to depart before it is complete is never decoded. Taking the flags
-also freezes the block. A flush clears the protection of every block that is
-not frozen. Frozen blocks have had their flags sent, and their remaining words
-leave with those flags.
+Whether a block is decoded is decided in ``dsn_sched_period``. A block
+becomes decoded when its last word arrives, but not if its flags were already
+taken for its departure (F_LEAD cycles before its first word leaves), since a
+block that starts to depart before it is complete never gets its row set
+decoded. Taking the flags also freezes the block. A flush clears the decoding
+of every block that is not frozen. Frozen blocks have had their flags sent,
+and their remaining words leave with those flags.
+
+Protection is decided later, in ``dsn_sched_flags``, when the flags are taken.
+A decoded block is protected after a chain start or after a settled block, and
+it settles itself when it is protected or its row set is all zero. The unit
+keeps one settled bit and block number per tag. The period module sends flag
+requests in block order (a block waits while the block before it is pending),
+so the bit of the previous block is always written before it is read, even
+when several blocks freeze at one period start.
 
 Two cases need care after a flush. When the lock comes back in the middle of
 a block, that block's start word arrived out of lock and made no record. The
@@ -337,10 +349,10 @@ least once over the merged data.
      - ``reset_rst_n_traffic``
    * - ``c_tx_reset_traffic``
      - CTRL.TX_RESET taking hold under transmit traffic
-     - ``mf_jump``, ``regs_first_access``, ``reset_tx_traffic``
+     - ``mf_jump``, ``regs_first_access``, ``reset_soft_both``, ``reset_tx_traffic``
    * - ``c_rx_reset_traffic``
      - CTRL.RX_RESET taking hold under receive traffic
-     - ``reset_rx_traffic``
+     - ``reset_rx_traffic``, ``reset_soft_both``
    * - ``c_apb_read_error``
      - A read outside the map answered with pslverr_o
      - ``regs_pslverr``
@@ -352,7 +364,7 @@ least once over the merged data.
      - ``early_departure``
    * - ``c_overrun``
      - A period's sequence abandoned (event to the monitor)
-     - none
+     - ``overrun_one_lane``
    * - ``c_underrun_fill``
      - A fill word placed after the client has sent data
      - ``align_offsets``, ``burst_1000``, ``burst_1000_parity``
@@ -373,7 +385,7 @@ least once over the merged data.
      - ``signal_degrade``
    * - ``c_irq_overrun``
      - Interrupt cause 5, overrun
-     - none
+     - ``overrun_one_lane``
    * - ``c_irq_early_departure``
      - Interrupt cause 6, early departure
      - ``early_departure``
@@ -427,7 +439,7 @@ least once over the merged data.
      - ``fas_errors_operating_point``, ``loop_ber4.5e-3_full``, ``loop_ber4.5e-3_gapped``, core bench
    * - ``c_overrun_issue_end``
      - Issue stopped at T_ISSUE with groups left
-     - core bench
+     - ``overrun_one_lane``, core bench
    * - ``c_overrun_period_start``
      - Sequence still running at the next period start
      - none
@@ -473,10 +485,22 @@ least once over the merged data.
 
 ``make coverage`` measured 93.9% of lines and 98.6% of branches over all runs
 (full build 93.6% and 95.4%, lite build 94.4% and 95.8%, unit benches 99.8%
-and 100%), with 42 of the 46 cover points hit. ``c_overrun``,
-``c_irq_overrun`` and ``c_overrun_period_start`` are not hit at the top
-level. The core bench reaches an overrun only by holding the window memory's
-flip ready low, which the memory never does in the design, and the
-``overrun`` probe (eight passes at BER 7e-3, not in CI) brought none.
-``c_veto_block_row`` was hit by no test. ``make coverage`` fails on these four
-points until a test reaches them.
+and 100%), with 42 of the 46 cover points hit. That run predates the overrun
+tests. ``overrun_one_lane`` has since reached ``c_overrun``,
+``c_irq_overrun`` and ``c_overrun_issue_end`` in its own run on the full
+build, and ``make coverage`` has not been run again.
+
+The overrun tests put three errors into every second or third row of one
+block, all in columns that are multiples of 16. Every row component is then
+corrected with flips whose crossing updates all go to lane 0 of the next set,
+so one store lane takes a few hundred updates while the rest of the sequence
+waits. At BER 2e-3 with every second row this leaves groups to issue at
+T_ISSUE, and the period is abandoned. On a clean line with every third row
+(``one_lane_clean``) the scheduler's assertion ``sequence_ends_a`` stops the
+run 497 cycles after the period's first word entered the receive line, so the
+test is a known issue. The assertion appears to require every sequence to end
+about T_SCHED into its period, so no passing run seems able to reach
+``c_overrun_period_start``, and ``c_veto_block_row`` is reached by no stimulus
+within the specification that we found (``dv/cover/known_gaps.txt`` gives both
+reasons). ``make coverage`` fails on these two points until a test reaches
+them.

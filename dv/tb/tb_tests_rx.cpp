@@ -1,12 +1,15 @@
 // Top-level tests: receive lock, flags, modes and the operating point
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <string>
 #include <vector>
 
 #include "tb_test_util.h"
 
 #include "tb_probe.h"
+#include "Vdsn_fec.h"
 
 namespace tb {
 
@@ -25,6 +28,7 @@ struct WordTally {
   uint64_t unprotected = 0;
   uint64_t rs_words = 0;
   uint64_t wrong = 0;
+  std::vector<std::string> unflagged_examples;
 };
 
 void tally_words(Bench& b, WordTally& tally) {
@@ -37,6 +41,13 @@ void tally_words(Bench& b, WordTally& tally) {
     if (errors && !(out.user & kFlags)) {
       ++tally.unflagged_wrong;
       tally.unflagged_bits += errors;
+      if (tally.unflagged_examples.size() < 64) {
+        char text[160];
+        std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, %d bits",
+                      static_cast<unsigned long long>(out.cycle),
+                      static_cast<unsigned long long>(place.frame_word / kFrame), place.index, errors);
+        tally.unflagged_examples.emplace_back(text);
+      }
     }
   };
 }
@@ -94,8 +105,10 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   cold_start(b, mode, kForceVote, ber);
   b.rule.set_warmup_frames(dsn::kMfFrames + 8);
   const bool rs = mode == Mode::kRs;
-  // In staircase mode the first block of multiframe 1 is not protected either
-  const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 3);
+  // In staircase mode the first block of multiframe 1 is not decoded either, and
+  // protection starts after the first decoded block that freezes clean, at 1e-3 a
+  // few blocks on. Six blocks leave room for that.
+  const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 12);
   WordTally before;
   WordTally after;
   // The drain stops the line, and the block in mid-arrival then leaves unprotected
@@ -124,8 +137,10 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
           "receive mode reads RS before the first vote: STATUS 0x%02x", status);
   r.check(!b.model->status().mode_known, "model knows the mode before the first vote");
 
+  // Protection starts a few blocks into multiframe 1, so the run goes on long enough
+  // to tally more than 20 protected frames after it
   run_to_mfas(b, 20);
-  run_frames(b, 8);
+  run_frames(b, 18);
   status = b.read(DSN_REG_STATUS);
   r.check(((status & DSN_STATUS_RX_RS_MASK) != 0) == rs, "receive mode after the vote: STATUS 0x%02x", status);
   r.check(((b.read(DSN_REG_RX_MODE) >> 8) & 1) == static_cast<uint32_t>(rs), "RX_MODE bit 8 after the vote");
@@ -200,6 +215,7 @@ void test_lof_half_decoded_window(Result& r, const RunOptions& o) {
          static_cast<unsigned long long>(c.oof_events), static_cast<unsigned long long>(c.lof_events));
   r.check(c.flushes >= 1 && c.oof_events == 1, "model: %llu flushes and %llu OOF events",
           static_cast<unsigned long long>(c.flushes), static_cast<unsigned long long>(c.oof_events));
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
   r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
   r.check(b.rx.mismatched() == 0 && b.rx.matched() > 40 * dsn::kPayloadWords, "%llu words matched, %llu differ",
           static_cast<unsigned long long>(b.rx.matched()), static_cast<unsigned long long>(b.rx.mismatched()));
@@ -455,6 +471,18 @@ void test_rs_8_errors(Result& r, const RunOptions& o) {
 // ---------------------------------------------------------------------------
 // Post-FEC target on the RTL
 
+// DEC_ACTIVE lies between the groups that any design must decode and CYCLES
+void check_decoder_activity(Result& r, Bench& b) {
+  const uint32_t active = b.read(DSN_REG_DEC_ACTIVE);
+  const uint32_t cycles = b.read(DSN_REG_CYCLES);
+  const uint64_t floor = b.model->counters().fresh_groups;
+  r.note("DEC_ACTIVE %u, CYCLES %u, groups the model decoded with a state not yet failed %llu", active, cycles,
+         static_cast<unsigned long long>(floor));
+  r.check(active >= floor && active <= cycles, "DEC_ACTIVE reads %u, outside %llu to CYCLES %u", active,
+          static_cast<unsigned long long>(floor), cycles);
+}
+
+
 void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   const uint64_t frames = frames_scaled(o, 880);
   Bench b(r, o, (frames + 60) * kFrame * 2);
@@ -481,10 +509,42 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
                   out.user, errors);
     wrong_words.emplace_back(text);
   };
-  run_frames(b, frames);
+  // At T_SCHED + 16 after a period start the counters hold every flip of that
+  // period and none of the next. The model has run the period by T_SCHED and may
+  // run the next one early, so its count is taken at T_SCHED.
+  const uint64_t target = b.tx.frames() + frames;
+  uint64_t periods = 0;
+  uint64_t counter_reports = 0;
+  int64_t last_ones_off = 0;
+  int64_t last_zeros_off = 0;
+  for (int64_t block = 2; b.tx.frames() < target; ++block) {
+    const uint64_t bit = stream_bit(b, block, 0, 0);
+    if (!b.run_until([&] { return b.line.has_arrived(bit); }, 16 * kFrame, "period start")) break;
+    const uint64_t start = b.line.arrival_of_bit(bit);
+    if (b.cycle() > start + 496) continue;
+    b.run(start + 496 - b.cycle());
+    const dsn::Counters c = b.model->counters();
+    b.run(start + 512 - b.cycle());
+    const uint32_t ones = b.read(DSN_REG_CORR_ONES);
+    const uint32_t zeros = b.read(DSN_REG_CORR_ZEROS);
+    ++periods;
+    const int64_t ones_off = static_cast<int64_t>(ones) - static_cast<int64_t>(c.corrected_ones);
+    const int64_t zeros_off = static_cast<int64_t>(zeros) - static_cast<int64_t>(c.corrected_zeros);
+    if (ones_off == last_ones_off && zeros_off == last_zeros_off) continue;
+    last_ones_off = ones_off;
+    last_zeros_off = zeros_off;
+    if (counter_reports++ < 4)
+      r.fail("CORR_ONES and CORR_ZEROS at period start + T_SCHED + 16 of block %lld (period start cycle %llu) read %u "
+             "and %u, model %llu and %llu", static_cast<long long>(block), static_cast<unsigned long long>(start),
+             ones, zeros, static_cast<unsigned long long>(c.corrected_ones),
+             static_cast<unsigned long long>(c.corrected_zeros));
+  }
+  r.note("correction counters compared with the model in %llu periods, the difference changed in %llu",
+         static_cast<unsigned long long>(periods), static_cast<unsigned long long>(counter_reports));
   const uint32_t overruns = b.read(DSN_REG_OVERRUNS);
   const uint32_t early = b.read(DSN_REG_EARLY_DEP);
   b.drain();
+  check_decoder_activity(r, b);
   print_rx_summary(r, b);
   check_counters(r, b);
   const double payload_bits = static_cast<double>(b.rule.steady_words()) * dsn::kWordBits;
@@ -504,6 +564,151 @@ void test_post_fec_4p5e3(Result& r, const RunOptions& o) {
   r.check(overruns == 0, "%u overruns", overruns);
 }
 
+// ---------------------------------------------------------------------------
+// Correction counters from a known error pattern
+
+// Sixteen errors in one block at BER 0, at most three in a row and one in a column, so
+// the row set corrects all of them in its first period. The counts follow from the
+// stimulus: each corrected bit counts by the descrambled value it was received with.
+void test_corr_counts_directed(Result& r, const RunOptions& o) {
+  Bench b(r, o, 60 * kFrame * 4);
+  loop_start(b, 0.0);
+  const int64_t block = 12;
+  struct Error {
+    int row;
+    int column;
+  };
+  std::vector<Error> errors = {{100, 10}, {100, 200}, {100, 400}, {300, 50}, {300, 477}, {300, 490}};
+  for (int i = 0; i < 10; ++i) errors.push_back({160 + i, 20 + 37 * i});
+  std::map<uint64_t, bool> targets;  // stream bit, received as 1 after descrambling
+  for (const Error& e : errors) targets[stream_bit(b, block, e.row, e.column)] = false;
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  uint64_t ones = 0;
+  uint64_t zeros = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    for (auto it = targets.lower_bound(word * dsn::kWordBits);
+         it != targets.end() && it->first < (word + 1) * dsn::kWordBits; ++it) {
+      const int bit = static_cast<int>(it->first % dsn::kWordBits);
+      const int n = static_cast<int>(it->first % dsn::kFrameBits);
+      const bool scrambled = n >= 48 && ((key[n >> 3] >> (n & 7)) & 1);
+      data.flip_bit(bit);
+      it->second = data.bit(bit) != scrambled;
+      ++(it->second ? ones : zeros);
+    }
+  };
+
+  // Every flip of the period that starts with the next block is counted by T_SCHED + 16
+  const uint64_t next = stream_bit(b, block + 1, 0, 0);
+  b.run_until([&] { return b.line.has_arrived(next); }, 40 * kFrame * 2, "the block after the errors");
+  const uint64_t start = b.line.arrival_of_bit(next);
+  r.check(ones + zeros == errors.size(), "%llu of %zu errors placed",
+          static_cast<unsigned long long>(ones + zeros), errors.size());
+  b.run(start + 512 - std::min(b.cycle(), start + 512));
+  const uint32_t early_ones = b.read(DSN_REG_CORR_ONES);
+  const uint32_t early_zeros = b.read(DSN_REG_CORR_ZEROS);
+  r.note("errors received as 1: %llu, as 0: %llu; counters read at period start + %llu: %u and %u",
+         static_cast<unsigned long long>(ones), static_cast<unsigned long long>(zeros),
+         static_cast<unsigned long long>(b.cycle() - start), early_ones, early_zeros);
+  r.check(early_ones == ones && early_zeros == zeros,
+          "CORR_ONES and CORR_ZEROS read %u and %u at period start + T_SCHED + 16, the errors give %llu and %llu",
+          early_ones, early_zeros, static_cast<unsigned long long>(ones), static_cast<unsigned long long>(zeros));
+
+  // A read leaves the count, and the drain adds nothing at BER 0
+  run_frames(b, 12);
+  finish_loop(r, b, true);
+  const dsn::Counters c = b.model->counters();
+  r.check(c.corrected_ones == ones && c.corrected_zeros == zeros, "model counted %llu and %llu, the errors give "
+          "%llu and %llu", static_cast<unsigned long long>(c.corrected_ones),
+          static_cast<unsigned long long>(c.corrected_zeros), static_cast<unsigned long long>(ones),
+          static_cast<unsigned long long>(zeros));
+  const uint32_t final_ones = b.read(DSN_REG_CORR_ONES);
+  const uint32_t final_zeros = b.read(DSN_REG_CORR_ZEROS);
+  r.check(final_ones == ones && final_zeros == zeros, "CORR_ONES and CORR_ZEROS read %u and %u after the drain, "
+          "the errors give %llu and %llu", final_ones, final_zeros, static_cast<unsigned long long>(ones),
+          static_cast<unsigned long long>(zeros));
+  check_decoder_activity(r, b);
+  b.write(DSN_REG_CORR_ONES, 0);
+  b.write(DSN_REG_CORR_ZEROS, 0x5A5A5A5A);
+  r.check(b.read(DSN_REG_CORR_ONES) == 0 && b.read(DSN_REG_CORR_ZEROS) == 0, "a write does not clear the counters");
+}
+
+// ---------------------------------------------------------------------------
+// Early departure at the edge of the window
+
+// At two valid words in three the 2,560th word after a word arrives about 3,840
+// cycles after it, so L = 3,840 and 3,841 sit at the edge of the window. Each client
+// word must be presented D_RX after min(t + L, a), where t is the arrival of the word
+// with its last byte and a that of the 2,560th word after it, both taken from the line.
+void early_departure_edge(Result& r, const RunOptions& o, uint32_t latency) {
+  Bench b(r, o, 40 * kFrame * 6);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.set_rx_force(kForceStaircase);
+  b.write(DSN_REG_LATENCY, latency);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.read_build();
+  r.check(b.latency == latency, "L in use %u, %u written", b.latency, latency);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_pattern(Pattern::periodic(2, 3));
+  b.line.set_ber(1e-4);
+  b.check_latency_rule = false;
+  b.start_rx_model(b.rx_config());
+
+  uint64_t words = 0;
+  uint64_t unplaced = 0;
+  uint64_t early = 0;
+  uint64_t early_unprotected = 0;
+  uint64_t off_rule = 0;
+  uint64_t irregular = 0;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    const Vdsn_fec* top = b.top();
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{top->rx_client_tdata_o[2 * i]} | uint64_t{top->rx_client_tdata_o[2 * i + 1]} << 32;
+    const PayloadPlace* place = b.history.find(data);
+    if (!place) {
+      ++unplaced;
+      return;
+    }
+    const int aligned = payload_last_frame_byte(place->index) / dsn::kWordBytes;
+    const uint64_t word = b.line.stream_bit_of_tx_word(place->frame_word + aligned) / dsn::kWordBits;
+    const uint64_t t = b.line.arrival_of_bit(word * dsn::kWordBits);
+    const uint64_t later = (word + 2560) * dsn::kWordBits;
+    const uint64_t a = b.line.has_arrived(later) ? b.line.arrival_of_bit(later) : UINT64_MAX;
+    const bool leaves_early = a < t + b.latency;
+    ++words;
+    irregular += a != UINT64_MAX && a - t != 3840;
+    early += leaves_early;
+    early_unprotected += leaves_early && (top->rx_client_tuser_o & dsn::kUserUnprotected);
+    off_rule += b.cycle() != std::min(t + b.latency, a) + b.d_rx;
+  };
+  run_frames(b, frames_scaled(o, 16));
+  const uint32_t count = b.read(DSN_REG_EARLY_DEP);
+  finish_loop(r, b, false);
+  r.note("L %u: %llu client words placed (%llu not), %llu of them early, %llu with the 2,560th word after them "
+         "not 3,840 cycles later; EARLY_DEP %u, model %llu",
+         latency, static_cast<unsigned long long>(words), static_cast<unsigned long long>(unplaced),
+         static_cast<unsigned long long>(early), static_cast<unsigned long long>(irregular), count,
+         static_cast<unsigned long long>(b.model->counters().early_departures));
+  r.check(words > 8 * dsn::kPayloadWords, "only %llu client words", static_cast<unsigned long long>(words));
+  r.check(off_rule == 0, "%llu client words not presented D_RX after min(t + L, a)",
+          static_cast<unsigned long long>(off_rule));
+  r.check(early_unprotected == early, "%llu of %llu early words flagged unprotected",
+          static_cast<unsigned long long>(early_unprotected), static_cast<unsigned long long>(early));
+  if (latency > 3840)
+    r.check(early > 0 && count > 0, "no early departure at L %u: EARLY_DEP reads %u", latency, count);
+  else
+    r.check(early == 0 && count == 0, "EARLY_DEP reads %u at L 3,840, %llu words early", count,
+            static_cast<unsigned long long>(early));
+}
+
+void test_early_departure_edge_3840(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3840); }
+void test_early_departure_edge_3841(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3841); }
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -518,6 +723,9 @@ const std::vector<TestCase>& rx_test_cases() {
       {"mode_switch_last", test_mode_switch_last, Set::kCi},
       {"rs_8_errors", test_rs_8_errors, Set::kCi},
       {"post_fec_4.5e-3", test_post_fec_4p5e3, Set::kCi},
+      {"corr_counts_directed", test_corr_counts_directed, Set::kCi},
+      {"early_departure_edge_3840", test_early_departure_edge_3840, Set::kCi},
+      {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
   };
   return cases;
 }
