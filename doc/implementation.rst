@@ -342,9 +342,9 @@ netlist from ``make equiv PNR_UNIT=NAME``:
      - proved
    * - ``dsn_rx_aligner``
      - routed, GDS
-     - 26,219
-     - +1,122 / +1,823
-     - +17 / +5
+     - 26,363
+     - +1,050 / +1,829
+     - +10 / +5
      - 0
      - 0
      - proved
@@ -366,17 +366,18 @@ netlist from ``make equiv PNR_UNIT=NAME``:
      - proved
    * - ``dsn_tx_framer``
      - routed, GDS
-     - 89,926
-     - +544 / +733
-     - +15 / +14
+     - 92,345
+     - +549 / +748
+     - +13 / +7
      - 0
      - 0
      - proved
 
 Cells after layout count standard cells with tap cells and without fill.
-Every unit was laid out at the full size of the configuration. With hold
+Every unit was laid out at the full size of the configuration, on the RTL of
+this release. With hold
 apart from setup and the inputs counted from the unit's own clock tree, hold
-repair after the clock tree inserted 778 buffers in ``dsn_rx_aligner`` and 15
+repair after the clock tree inserted 760 buffers in ``dsn_rx_aligner`` and 15
 in ``dsn_rx_deframer``. Under the earlier constraints, with 60 ps on hold and
 inputs counted from the port, timing repair had added 15,944 and 28,147
 buffers to these two units, most of them for hold.
