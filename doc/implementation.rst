@@ -11,11 +11,26 @@ kept in ``tools/``, whose README gives their versions.
 Constraints
 -----------
 
-There is one clock, ``clk``, at 3,125 ps (320 MHz), with 60 ps of
-uncertainty. Every data port has a maximum delay of a third of the period
-(1,031 ps) and a minimum delay of 20 ps, on inputs and outputs alike. When a
-unit is built alone, its ports take the same budgets, which is pessimistic
-where the neighbour drives or captures the port with a register.
+There is one clock, ``clk``, at 3,125 ps (320 MHz). Setup is checked with
+60 ps of clock uncertainty and hold with 20 ps. After the clock tree is built
+the skew between the registers of a unit is timed from the tree itself, so the
+hold margin only covers the skew to a neighbour's leaves and on-chip
+variation at the fast corner. With 60 ps on hold as well, every
+register-to-register copy missed hold at the fast corner, where a register's
+clock-to-output is about 30 ps, and layout spent most of its buffers on that.
+
+Every data port has a maximum delay of a third of the period (1,031 ps). The
+minimum delay of an output is 20 ps. An input of a unit is always driven by a
+register of its neighbour on the same clock tree, so its minimum delay is that
+register's shortest clock-to-output at the fast corner (30 ps, a
+``DFFHQNx1`` with one load), and both input delays are counted from the clock
+at one of the unit's own registers rather than at the port. Counted from the
+port, an input would change a whole tree insertion delay (up to 617 ps in the
+window memory) before the unit's registers see the edge, and every input would
+need a chain of hold buffers as long as that. The synthesis tool takes that
+register's clock as ideal, so its figures do not change. When a unit is built
+alone its outputs take the same budgets as at the top, which is pessimistic
+where the neighbour captures the port with a register.
 
 There are two exceptions. ``rst_n`` is a false path, because it is asserted
 asynchronously and reaches the logic only through the reset synchronizers,
@@ -69,15 +84,75 @@ whose detailed routing would not finish in the time we have.
 
 Two scripts in ``syn/`` extend the flow with OpenROAD commands only.
 ``post_cts.tcl`` repairs hold again after the clock tree with a higher buffer
-limit, because wide register-to-register copies miss hold at the fast corner
-and the flow's own repair stops at its limit. ``layout_checks.tcl`` counts
-signal nets without wires and reports worst setup and hold slack at each
-corner. After a finished layout ``make pnr`` fails on an unrouted net, a
-router DRC violation or a negative slack at either corner.
+limit, because wide register-to-register copies can miss hold at the fast
+corner and the flow's own repair stops at its limit. ``layout_checks.tcl``
+counts cells, signal nets without wires and the entries of the router's DRC
+report, and reports worst setup and hold slack at each corner. A third,
+``layout_summary.tcl``, reads those figures for one unit or many and fails on
+an unrouted net, a router DRC violation, a negative slack at either corner, or
+a check log or DRC report that is missing or cut short. ``make pnr`` runs it
+on its unit after a finished layout.
 
 ``make equiv`` proves the routed netlist of ``PNR_UNIT`` (without fill and
 tap cells) equal to its RTL, with registers free to move, and fails on any
 answer other than a proof.
+
+``make pnr-units`` takes every unit of ``PNR_UNITS`` in turn, smallest first,
+through ``make pnr`` and ``make equiv``, and ``make pnr-summary`` then gives
+one line per unit and fails if any unit missed. The units are the ones that
+``make synth`` builds apart, with three changes. The register file
+``dsn_regs`` (with the performance monitor inside it) and the error inserter
+are laid out on their own, although ``make synth`` builds them as part of the
+top's logic. The RS codecs are laid out in their stage wrappers
+(``dsn_tx_rs_stage``, ``dsn_rx_rs_stage``), which add the delay line of the
+bypassed word. The sixteen component decoders are laid out as one
+``dsn_bch_decoder``.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+The whole top is far too large for one layout, and the syndrome store (about
+800,000 cells) and the scheduler (about 420,000) are the largest units. We
+tried which smaller values of ``dsn_fec_pkg::dsn_cfg_t`` build, by elaborating
+each large unit with the value set in the package and synthesizing the ones
+that elaborated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration (block, field, t, lanes)
+     - Elaborates
+     - Refused
+     - Store after synthesis
+   * - 510, GF(2^10), 3, 16 (full)
+     - every unit
+     -
+     - 795,424 cells, -200 ps
+   * - 510, GF(2^10), 3, 4
+     - store, component decoder
+     - scheduler (48 flips a group, power-of-two router ports)
+     - 496,197 cells, -214 ps
+   * - 510, GF(2^10), 3, 8
+     - store, component decoder
+     - scheduler (as above)
+     - not run
+   * - 128, GF(2^8), 3, 4
+     - store
+     - scheduler (510-bit blocks), arrival and encoder (510 x 510 over
+       GF(2^10)), component decoder (locator tables for GF(2^10), t = 3)
+     - 167,238 cells, -10 ps
+   * - 16, GF(2^5), 2, 4 (formal size)
+     - store, component decoder
+     - scheduler, arrival, encoder (as above)
+     - 33,943 cells, -108 ps
+
+The window memory, the arrival unit and the encoder read no field of the
+struct, so they elaborate to the same unit at every size, and only the full
+size exists for them. The scheduler builds at the full size only. The store
+builds at every size we tried, but misses at each of them on the same path as
+at the full size (``upd_i`` into a lane, see Failing paths), which is its
+input budget and does not shrink with the store. The component decoder at the
+formal size takes the t = 2 locator, which is not the one of the product.
 
 Results
 -------
@@ -227,7 +302,9 @@ on the way to the parity bits. The cycle timing of the unit is unchanged, so
 the transmit line is the same word for word. The worst path in the layout
 estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 
-Layout, from ``make pnr PNR_UNIT=NAME``:
+Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME`` with
+``PNR_CORES=4`` (run by ``make pnr-units``), and the proof of the routed
+netlist from ``make equiv PNR_UNIT=NAME``:
 
 .. list-table::
    :header-rows: 1
@@ -239,54 +316,72 @@ Layout, from ``make pnr PNR_UNIT=NAME``:
      - Hold slack WC / BC (ps)
      - Router DRC
      - Unrouted nets
+     - Equivalence
+   * - ``dsn_regs``
+     - routed, GDS
+     - 3,405
+     - +705 / +848
+     - +9 / +7
+     - 0
+     - 0
+     - proved
+   * - ``dsn_err_inserter``
+     - routed, GDS
+     - 13,738
+     - +805 / +891
+     - +21 / +14
+     - 0
+     - 0
+     - proved
    * - ``dsn_bch_decoder``
      - routed, GDS
-     - 15,168
-     - +1,532 / +1,846
-     - +81 / +6
+     - 13,787
+     - +1,531 / +1,913
+     - +24 / +11
      - 0
      - 0
+     - proved
    * - ``dsn_rx_aligner``
      - routed, GDS
-     - 40,072
-     - +1,108 / +1,797
-     - +76 / +4
+     - 26,363
+     - +1,050 / +1,829
+     - +10 / +5
      - 0
      - 0
+     - proved
    * - ``dsn_rx_deframer``
      - routed, GDS
-     - 59,408
-     - +481 / +1,309
-     - +76 / +5
+     - 34,534
+     - +914 / +1,488
+     - +9 / +5
      - 0
      - 0
-   * - ``dsn_rs_encoder``
-     - global route (``PNR_STAGE=grt``)
-     - 59,032
-     - +1,079 (worse corner)
-     - +4 (worse corner)
-     - not routed
-     - not routed
-   * - ``dsn_window_memory``
-     - clock tree, stopped
-     - not counted
-     - +1 (after the clock tree)
-     - -126 when stopped
-     - not routed
-     - not routed
+     - proved
+   * - ``dsn_tx_rs_stage``
+     - routed, GDS
+     - 45,288
+     - +1,439 / +1,717
+     - +16 / +6
+     - 0
+     - 0
+     - proved
+   * - ``dsn_tx_framer``
+     - routed, GDS
+     - 92,345
+     - +549 / +748
+     - +13 / +7
+     - 0
+     - 0
+     - proved
 
-Cells after layout count standard cells with tap cells and without fill. At
-global route the flow gives one slack over both corners, with wires from the
-global router. Most of
-the growth is hold buffers. In ``dsn_rx_aligner`` 15,944 of the 40,072 cells
-and in ``dsn_rx_deframer`` 28,147 of the 59,408 are buffers that timing repair
-inserted. A register-to-register copy of a 512-bit word misses hold at the
-fast corner because the 60 ps of clock uncertainty, which the constraints
-apply to hold as well, is longer than the clock-to-output delay of a register
-there (about 37 ps). ``dsn_bch_decoder`` needed 1,577.
-
-The three routed units were proved equal to their RTL by
-``make equiv PNR_UNIT=NAME``.
+Cells after layout count standard cells with tap cells and without fill.
+Every unit was laid out at the full size of the configuration, on the RTL of
+this release. With hold
+apart from setup and the inputs counted from the unit's own clock tree, hold
+repair after the clock tree inserted 760 buffers in ``dsn_rx_aligner`` and 15
+in ``dsn_rx_deframer``. Under the earlier constraints, with 60 ps on hold and
+inputs counted from the port, timing repair had added 15,944 and 28,147
+buffers to these two units, most of them for hold.
 
 Failing paths
 -------------
@@ -514,18 +609,18 @@ What was not run
 - The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- Layout was run for five units. Three finished, ``dsn_rs_encoder`` was
-  taken to global routing only, to try that stage, and ``dsn_window_memory``
-  was stopped after 23 minutes in the clock tree step. Setup was met there
-  (+1 ps at the slow corner), but the flow's hold repair stopped at its limit
-  of 45,549 buffers with hold short by up to 354 ps at
-  ``u_flip_in.input_flip``. The second repair had added 9,421 buffers and
-  brought that to 126 ps when it was stopped. The clock reaches the
-  registers of this unit up to 617 ps after the port, while an input may
-  change 20 ps after the edge, so every input path needs a long chain of
-  hold buffers. The other six units were not laid out. These layouts were
-  made before the later RTL changes and were not repeated.
-- ``make equiv`` was run on the three routed units only.
+- Layout was run only for the units that can be laid out before the
+  scheduler's timing fix: the registers, the error inserter, the component
+  decoder, the aligner, the deframer, the framer and the two RS stages. The
+  syndrome store, the scheduler, the window memory, the arrival unit and the
+  staircase encoder were not laid out on this RTL and these constraints. The
+  RS decoder stage (``dsn_rx_rs_stage``, 267,178 cells after synthesis) was
+  started last and stopped in synthesis, before its layout began, for lack
+  of time.
+- The store was not laid out at a reduced size. Selecting one needs a
+  configuration value in the package that the layout's file list can pick,
+  which is not there yet, and the store misses its input budget at every
+  size that builds (see Reduced sizes).
 - Gate-level simulation ran on the synthesized netlist only, not on routed
   netlists, and without timing. The top-level test ran on each of the seven
   parts, with RTL for the units outside each part, never on the whole
