@@ -521,10 +521,10 @@ does not reach. Its binary then passed at full length.
      - Whole top
      - 509 s and 4.7 GB with the run
      - 1,068 cycles
-     - Fails: ``rx_client_tvalid_o``, ``rx_client_tlast_o`` and
-       ``rx_client_tuser_o`` are unknown from cycle 313 to the end
-       (711 cycles). The other control outputs are known in every
-       checked cycle, and ID reads 0xD5EC0100.
+     - Failed before the aligner's fix: ``rx_client_tvalid_o``,
+       ``rx_client_tlast_o`` and ``rx_client_tuser_o`` were unknown from
+       cycle 313 to the end. Passes with the aligner's netlist from the
+       fix (see below).
    * - Part ``misc``
      - Sixteen component decoders, transmit framer, RS encoder, deframer
        and aligner (364,957 cells)
@@ -562,25 +562,24 @@ does not reach. Its binary then passed at full length.
      - 55 cycles/s, 4.3 GB
      - Pass
 
-The reset check fails in the receive aligner. Its output word, ``valid``
-included, becomes unknown in cycle 294, when the aligner first confirms the
-frame, although every transmit line word looped back to it up to then is
-known. The deframer's outputs follow. The same testbench on the RTL
-(``make gate-reset-rtl``) keeps every control output known from the start of
-reset to the end, and the aligner's output word was known in every cycle
-from 290 to 330, where we printed it. So the unknown comes
-from the aligner's netlist, either from a register without reset whose value
-the synthesized gates pass on where the RTL's ``if`` hides it, or from gate
-logic that is more pessimistic about unknowns than the hardware. With the
-netlist's registers started at random values instead, and the macros still
-unknown,
-the check passed to cycle 368, so the unknown comes from a register without
-reset and not from a macro. The aligner's netlist also passed the top-level
-test from a random start (part ``misc``). The register and the gate that
-passes its unknown on have not been found, so the failure stands in the
-known issues. An earlier form of the check, with random words on the
-receive line that never gave a frame, passed on the whole netlist
-(268 cycles).
+The first reset check failed in the receive aligner. Its output word,
+``valid`` included, became unknown in cycle 294, when the aligner first
+confirmed the frame, and the deframer's outputs followed from cycle 313. The
+RTL under the same testbench (``make gate-reset-rtl``) stayed known, and the
+netlist started from random register values passed, so the unknown came
+from a register without reset. We traced it to the older of the aligner's
+two word registers. After reset the first valid word was searched together
+with the word before it, which is unknown, so the search state could take
+unknowns that the gates keep where the RTL's ``if`` hides them. In the hardware that first
+search could at worst find a false candidate, which the next frame would
+not confirm. The aligner now searches a pair only once it holds two words
+received after reset. With the aligner synthesized again from that change
+(``make synth-unit-dsn_rx_aligner``) and the glue and the other ten unit
+netlists of the run above, the reset check passes: every control output is
+known in every cycle from the end of reset to cycle 1,068, and ID reads
+0xD5EC0100 (``make gate-reset``, 141 s, 4.1 GB). The netlist of the present
+tree as a whole, whose other units have changed since, has not been
+simulated.
 
 The RTL run shows two more things from an unknown start. ``gate_holds_a`` of
 ``dsn_store_lane`` fails in every cycle, because it compares syndrome state
