@@ -84,7 +84,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries, syndrome store bounded at 6 steps, window flip queue, window departure timing), each passing in a single run (the decoder, synchronizer and FIFO proofs in an earlier run, on RTL unchanged since); a whole `make formal` run of this set was not timed; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), m34 a known survivor (a branch that no build elaborates). In the last run of the whole table the m30 proof stopped on an ABC assertion, and m30 then passed alone with the proof in its present form | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check on the whole netlist fails: the receive client outputs are unknown from cycle 313, after the aligner first confirms the frame (known issue); `loop_ber0_full` passes in each of seven builds that together take every unit netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check passes: every control output known from reset to cycle 1,068 with the line looped back, on the earlier full netlist with the aligner synthesized again from its first-pair change; `loop_ber0_full` passes in each of seven builds that together take every unit netlist of the earlier netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed: worst slack -150 ps, total -9,127 ps, all in the flip router (`level_q` to `upd_q`); 2,745,442 cells, 417,221 registers, 462,092 µm² for the full build | `make synth` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer`, each laid out alone at the full size; the decode core (store, scheduler), window memory, arrival unit, staircase encoder and RS decoder stage not laid out | `make pnr-units`, `make equiv PNR_UNIT=NAME` |
 
@@ -108,13 +108,13 @@ runner fails on any other failure and on a listed test that passes.
 | Word in the first cycle after reset | A word arriving in the first cycle after reset never fell due in the window memory. The start flag is now set one cycle earlier and `window_departure.first_arrival` passes. On the change, the four `latency_*` tests and `reset_rx_traffic` pass with the latency unchanged at 2,553 cycles, but the whole top-level CI set has not yet been run to its end, so the line stays until it has. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
-| Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. |
+| Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. An eqy proof at `dsn_rs_decoder` with the configuration of the builds was tried and did not finish its partition step in 1,200 s. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
 | Layout | Laid out clean and proved equal to the RTL: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer` (`make pnr-units`). The syndrome store, the scheduler, the window memory, the arrival unit, the staircase encoder and the RS decoder stage have not been laid out on this RTL. The scheduler builds only at the full size, and the store, which also builds smaller (`doc/implementation.rst`, Reduced sizes), misses timing alone on a path from its input ports at every size. No gate-level simulation of a routed netlist has been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
 | CI time | The last full CI run before the present scheme took 3,689 s (`.ci/run`), above the half hour aimed at. CI now starts the proofs and the mutant table first, lints and elaborates both builds at once, runs every test suite at once with the top-level tests three at a time on each build, builds unit mutants without coverage through ccache after their baseline, and starts the mutants' equivalence proofs with the table. A full run of this scheme has not been timed to its end. Under a load average of about 40 on the 8-core machine, lint and elaboration took 914 s (194 s of processor time) and the m20 proof 1,933 s (1,385 s of processor time); a top-level mutant then built in 6 to 13 s and a decoder mutant in 14 to 35 s. |
-| Gate-level reset | `make gate-sim`: started from unknown state, the synthesized netlist leaves reset with every control output known, but once the receive aligner confirms the looped-back frame (cycle 294) its output word, valid included, goes unknown, and from cycle 313 so do `rx_client_tvalid_o`, `rx_client_tlast_o` and `rx_client_tuser_o`. The RTL under the same testbench stays known (`make gate-reset-rtl`), and the netlist with registers started at random values passes, so the unknown comes from a register without reset in the aligner. Which register it is, and whether its value matters in the hardware or only the gates pass the unknown on, has not been found. |
+| Gate-level netlist of this tree | `make gate-sim` ran on the earlier full netlist (before the receive, router and departure changes of this release), with only the aligner taken again from this RTL for the reset check. The assembled netlist of this tree has not been simulated. |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The netlist was synthesized before the last change to the scheduler's slot eviction. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
