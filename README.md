@@ -108,7 +108,7 @@ runner fails on any other failure and on a listed test that passes.
 | Word in the first cycle after reset | A word arriving in the first cycle after reset never fell due in the window memory. The start flag is now set one cycle earlier and `window_departure.first_arrival` passes. On the change, the four `latency_*` tests and `reset_rx_traffic` pass with the latency unchanged at 2,553 cycles, but the whole top-level CI set has not yet been run to its end, so the line stays until it has. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
-| Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. An eqy proof at `dsn_rs_decoder` with the configuration of the builds was tried and did not finish its partition step in 1,200 s. |
+| Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has finished, so it stays a known survivor. An eqy proof at `dsn_rs_decoder` with the configuration of the builds was tried and did not finish its partition step in 1,200 s. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
 | Layout | Laid out clean and proved equal to the RTL: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer` (`make pnr-units`). The syndrome store, the scheduler, the window memory, the arrival unit, the staircase encoder and the RS decoder stage have not been laid out on this RTL. The scheduler builds only at the full size, and the store, which also builds smaller (`doc/implementation.rst`, Reduced sizes), misses timing alone on a path from its input ports at every size. No gate-level simulation of a routed netlist has been run. |
