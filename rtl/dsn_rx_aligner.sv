@@ -90,24 +90,26 @@ module dsn_rx_aligner
   logic [WORD_W-1:0] newer;
   logic [WORD_W-1:0] older;
 
-  logic              newer_valid;
-
-  // The word before the first one after reset is unknown, so the first pair is not searched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newer_valid <= 1'b0;
-      pair_valid  <= 1'b0;
+      pair_valid <= 1'b0;
     end else begin
-      if (in_valid) begin
-        newer_valid <= 1'b1;
-      end
-      pair_valid <= in_valid && newer_valid;
+      pair_valid <= in_valid;
+    end
+  end
+
+  // Reset, because its value moves to older with the first word after reset and is searched
+  // with it. Left unknown, it made the search state unknown in the netlist.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newer <= '0;
+    end else if (in_valid) begin
+      newer <= in_data;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      newer <= in_data;
       older <= newer;
     end
   end
