@@ -170,6 +170,12 @@ assembled netlist timed as one design):
      - Worst setup slack (ps)
      - Total negative slack (ps)
    * - Full (``rtl/dsn_fec_syn.f``)
+     - 2,831,470
+     - 418,297
+     - 472,261
+     - -18
+     - -480
+   * - Full, before the receive changes of this release
      - 2,829,081
      - 417,221
      - 471,741
@@ -182,9 +188,18 @@ assembled netlist timed as one design):
      - -284
      - -652,454
 
-The full build was synthesized on the RTL of this release. Its worst path
-runs from the aligner's ``out_frame`` register into the scheduler's row flags
-(``u_flags.rows_q``). The lite build was
+The first full-build line was synthesized on the RTL of this release but for
+the last change to the aligner (its ``newer`` word now has a reset), with
+the constraints before the hold and input-delay settings of the layout,
+which do not change a setup figure of synthesis. It misses by 18 ps. All 115
+failing endpoints are ``gather_mask`` registers of the window memory's flip
+combining (``u_rmw``), on the path from the queue head through the row
+compare to the mask enable, whose fan-out grew when the count of flips taken
+into each mask was added for the correction counters (see Failing paths).
+The second line is the run before the receive changes (the correction
+counters, early departure in the arrival cycle, the protection rule and the
+framer's lead). It met with +136 ps, its worst path from the aligner's
+``out_frame`` register into the scheduler's row flags (``u_flags.rows_q``). The lite build was
 synthesized once, on earlier RTL whose window memory still missed by 284 ps,
 and has not been run again. The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
 and 11 ``fakeram7_256x32`` macros, and 18,989 cells of the top's own logic.
@@ -225,19 +240,19 @@ whole-top figures above assemble:
      - +508
      - +9
    * - ``dsn_window_scheduler``
-     - 504,805
-     - 79,528
-     - 70,265
-     - -109
-     - +528
-     - +55
+     - 504,665
+     - 79,609
+     - 70,250
+     - -226
+     - +247
+     - not read
    * - ``dsn_window_memory``
-     - 374,828
-     - 58,664
-     - 109,181
-     - +227
-     - +464
-     - +20
+     - 377,485
+     - 59,658
+     - 109,725
+     - -106
+     - +237
+     - not read
    * - ``dsn_rx_aligner``
      - 21,872
      - 5,833
@@ -399,9 +414,22 @@ the slow corner, of ``make synth`` for the whole top and of
      - Path
      - Slack (ps)
      - Proposed RTL change
+   * - ``dsn_window_memory``
+     - ``u_rmw.head`` to ``u_rmw.gather_mask`` (whole top), and
+       ``arrival_ahead_i`` to ``u_rmw.used`` (alone)
+     - -18, -106
+     - The mask enable (``run[0]`` with the row compare ``same_row``) now also
+       loads the flip count of each mask, which the correction counters need
+       only when the mask is written, two cycles later. Accumulate that count
+       from a registered copy of ``run_pops`` and ``same_row`` one cycle
+       behind the mask, so that the enable drives the mask alone again, and
+       check that the count is complete when the mask is issued. The path of
+       the unit alone starts at the new early-arrival input, which at the top
+       comes straight from the aligner's ``s4_valid`` register, so there it
+       does not fail.
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
-     - -109
+     - -226 (-109 before the receive changes)
      - The unit's 1,031 ps input budget in front of the full ranks of an
        arriving group (pairwise lane compares and a popcount of up to 47
        bits) and the write into the 32 buffer entries. At the top ``resp_i``
