@@ -551,8 +551,8 @@ does not reach. Its binary then passed at full length.
      - 1,068 cycles
      - Failed before the aligner's fix: ``rx_client_tvalid_o``,
        ``rx_client_tlast_o`` and ``rx_client_tuser_o`` were unknown from
-       cycle 313 to the end. Passes with the aligner's netlist from the
-       fix (see below).
+       cycle 313 to the end. Passes with the aligner's netlist after its
+       reset change (see below).
    * - Part ``misc``
      - Sixteen component decoders, transmit framer, RS encoder, deframer
        and aligner (364,957 cells)
@@ -600,14 +600,14 @@ two word registers. After reset the first valid word was searched together
 with the word before it, which is unknown, so the search state could take
 unknowns that the gates keep where the RTL's ``if`` hides them. In the hardware that first
 search could at worst find a false candidate, which the next frame would
-not confirm. The aligner now searches a pair only once it holds two words
-received after reset. With the aligner synthesized again from that change
-(``make synth-unit-dsn_rx_aligner``) and the glue and the other ten unit
-netlists of the run above, the reset check passes: every control output is
-known in every cycle from the end of reset to cycle 1,068, and ID reads
-0xD5EC0100 (``make gate-reset``, 141 s, 4.1 GB). The netlist of the present
-tree as a whole, whose other units have changed since, has not been
-simulated.
+not confirm. The aligner's newer word register now has a reset, so the
+older word of the first pair after reset is a known word. With the aligner
+synthesized again from that change (``make synth-unit-dsn_rx_aligner``) and
+the glue and the other ten unit netlists of the run above, the reset check
+passes: every control output is known in every cycle from the end of reset
+to cycle 1,068, and ID reads 0xD5EC0100 (``make gate-reset``, 190 s,
+3.9 GB). The netlist of the present tree as a whole, whose other units have
+changed since, has not been simulated.
 
 The RTL run shows two more things from an unknown start. ``gate_holds_a`` of
 ``dsn_store_lane`` fails in every cycle, because it compares syndrome state

@@ -84,7 +84,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries, syndrome store bounded at 6 steps, window flip queue, window departure timing), each passing in a single run (the decoder, synchronizer and FIFO proofs in an earlier run, on RTL unchanged since); a whole `make formal` run of this set was not timed; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), m34 a known survivor (a branch that no build elaborates). In the last run of the whole table the m30 proof stopped on an ABC assertion, and m30 then passed alone with the proof in its present form | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check passes: every control output known from reset to cycle 1,068 with the line looped back, on the earlier full netlist with the aligner synthesized again from its first-pair change; `loop_ber0_full` passes in each of seven builds that together take every unit netlist of the earlier netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check passes: every control output known from reset to cycle 1,068 with the line looped back, on the earlier full netlist with the aligner synthesized again after the reset of its newer word register; `loop_ber0_full` passes in each of seven builds that together take every unit netlist of the earlier netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed by 18 ps: worst slack -18 ps, total -480 ps, all 115 failing endpoints in the window memory's flip combining (`u_rmw.gather_mask`) after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,470 cells, 418,297 registers, 472,261 µm² for the full build | `make synth` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer`, each laid out alone at the full size; the decode core (store, scheduler), window memory, arrival unit, staircase encoder and RS decoder stage not laid out | `make pnr-units`, `make equiv PNR_UNIT=NAME` |
 
