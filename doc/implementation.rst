@@ -302,9 +302,10 @@ on the way to the parity bits. The cycle timing of the unit is unchanged, so
 the transmit line is the same word for word. The worst path in the layout
 estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 
-Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME`` with
-``PNR_CORES=4`` (run by ``make pnr-units``), and the proof of the routed
-netlist from ``make equiv PNR_UNIT=NAME``:
+Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME``, and the
+proof of the routed netlist from ``make equiv PNR_UNIT=NAME``. The first seven
+units ran with ``PNR_CORES=4`` under ``make pnr-units``, the others one at a
+time with ``PNR_CORES=3``:
 
 .. list-table::
    :header-rows: 1
@@ -370,6 +371,14 @@ netlist from ``make equiv PNR_UNIT=NAME``:
      - 92,345
      - +549 / +748
      - +13 / +7
+     - 0
+     - 0
+     - proved
+   * - ``dsn_rx_rs_stage``
+     - routed, GDS
+     - 290,902
+     - +1,408 / +1,678
+     - +11 / +6
      - 0
      - 0
      - proved
