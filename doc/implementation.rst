@@ -374,6 +374,14 @@ time with ``PNR_CORES=3``:
      - 0
      - 0
      - proved
+   * - ``dsn_sc_encoder``
+     - routed, GDS
+     - 264,769
+     - +1,321 / +1,734
+     - +11 / +6
+     - 0
+     - 0
+     - proved
    * - ``dsn_rx_rs_stage``
      - routed, GDS
      - 290,902
