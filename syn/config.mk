@@ -28,5 +28,11 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The arrival unit has 17,595 port bits, which need a die edge of about 420 um for
+# their pins, so it is placed at half the usual utilization.
+ifeq ($(DESIGN_NAME),dsn_sc_arrival)
+export CORE_UTILIZATION = 20
+endif
+
 # Hold repair past the buffer limit of the flow's own repair
 export POST_CTS_TCL = $(DESIGN_DIR)/post_cts.tcl
