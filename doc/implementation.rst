@@ -390,8 +390,18 @@ time with ``PNR_CORES=3``:
      - 0
      - 0
      - proved
+   * - ``dsn_sc_arrival``
+     - routed, GDS
+     - 345,291
+     - +794 / +1,353
+     - +8 / +10
+     - 0
+     - 0
+     - proved
 
 Cells after layout count standard cells with tap cells and without fill.
+The arrival unit has 17,595 port bits, and at the usual 40% utilization its
+die edge has room for only 13,128 pins, so ``syn/config.mk`` places it at 20%.
 Every unit was laid out at the full size of the configuration, on the RTL of
 this release. With hold
 apart from setup and the inputs counted from the unit's own clock tree, hold
