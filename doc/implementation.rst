@@ -398,6 +398,14 @@ time with ``PNR_CORES=3``:
      - 0
      - 0
      - proved
+   * - ``dsn_window_memory``
+     - global routing, stopped
+     - 442,758
+     - +83 (both corners)
+     - -1 (WC, one endpoint)
+     - not run
+     - not run
+     - not run
 
 Cells after layout count standard cells with tap cells and without fill.
 The arrival unit has 17,595 port bits, and at the usual 40% utilization its
@@ -636,14 +644,21 @@ What was not run
 - The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- Layout was run only for the units that can be laid out before the
-  scheduler's timing fix: the registers, the error inserter, the component
-  decoder, the aligner, the deframer, the framer and the two RS stages. The
-  syndrome store, the scheduler, the window memory, the arrival unit and the
-  staircase encoder were not laid out on this RTL and these constraints. The
-  RS decoder stage (``dsn_rx_rs_stage``, 267,178 cells after synthesis) was
-  started last and stopped in synthesis, before its layout began, for lack
-  of time.
+- Layout was run for every unit but the syndrome store and the scheduler.
+  Alone, each of those two misses its input budget in synthesis, and neither
+  has a reduced size that both builds and meets timing (see Reduced sizes),
+  so neither was laid out and ``make pnr-units``, which lists them, fails.
+- The window memory was stopped after global routing for lack of time, so it
+  has no detailed routing, GDS or equivalence proof. Its figures in the
+  layout table are those of global routing, where the repair had added
+  9,230 hold buffers and one hold endpoint still missed by 1 ps at the slow
+  corner. Hold repair after the clock tree did not stall this time (520
+  buffers, none left violating). Alone it now misses 320 MHz in
+  synthesis by 106 ps (``make synth-unit-dsn_window_memory``, 377,485
+  cells) on paths from ``arrival_ahead_i`` to the ``used`` and ``filled``
+  registers of ``u_rmw``, which the repair after placement closed. At the
+  top that input comes from a register. The synthesis table above gives an
+  earlier netlist of the unit.
 - The store was not laid out at a reduced size. Selecting one needs a
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every

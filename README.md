@@ -86,7 +86,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check on the whole netlist fails: the receive client outputs are unknown from cycle 313, after the aligner first confirms the frame (known issue); `loop_ber0_full` passes in each of seven builds that together take every unit netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed: worst slack -150 ps, total -9,127 ps, all in the flip router (`level_q` to `upd_q`); 2,745,442 cells, 417,221 registers, 462,092 µm² for the full build | `make synth` |
-| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer`, each laid out alone at the full size; the decode core (store, scheduler), window memory, arrival unit, staircase encoder and RS decoder stage not laid out | `make pnr-units`, `make equiv PNR_UNIT=NAME` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` stopped after global routing for lack of time (setup +83 ps, hold -1 ps on one endpoint); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
@@ -111,7 +111,7 @@ runner fails on any other failure and on a listed test that passes.
 | Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has been written for it, so it stays a known survivor. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 150 ps in the crossing-update router, from the buffer level through the direct pick to `upd_q` (`make synth`). Alone, the scheduler misses by 604 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. |
-| Layout | Laid out clean and proved equal to the RTL: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage` and `dsn_tx_framer` (`make pnr-units`). The syndrome store, the scheduler, the window memory, the arrival unit, the staircase encoder and the RS decoder stage have not been laid out on this RTL. The scheduler builds only at the full size, and the store, which also builds smaller (`doc/implementation.rst`, Reduced sizes), misses timing alone on a path from its input ports at every size. No gate-level simulation of a routed netlist has been run. |
+| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
 | CI time | The last full CI run before the present scheme took 3,689 s (`.ci/run`), above the half hour aimed at. CI now starts the proofs and the mutant table first, lints and elaborates both builds at once, runs every test suite at once with the top-level tests three at a time on each build, builds unit mutants without coverage through ccache after their baseline, and starts the mutants' equivalence proofs with the table. A full run of this scheme has not been timed to its end. Under a load average of about 40 on the 8-core machine, lint and elaboration took 914 s (194 s of processor time) and the m20 proof 1,933 s (1,385 s of processor time); a top-level mutant then built in 6 to 13 s and a decoder mutant in 14 to 35 s. |
 | Gate-level reset | `make gate-sim`: started from unknown state, the synthesized netlist leaves reset with every control output known, but once the receive aligner confirms the looped-back frame (cycle 294) its output word, valid included, goes unknown, and from cycle 313 so do `rx_client_tvalid_o`, `rx_client_tlast_o` and `rx_client_tuser_o`. The RTL under the same testbench stays known (`make gate-reset-rtl`), and the netlist with registers started at random values passes, so the unknown comes from a register without reset in the aligner. Which register it is, and whether its value matters in the hardware or only the gates pass the unknown on, has not been found. |
