@@ -102,7 +102,6 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Last blocks before a line stop | `lof_half_decoded_window`: design and model agree word for word, but one word in the last blocks before the final line stop leaves with payload errors and no flag. Those blocks keep their protection although the stop leaves them fewer decode periods. This is data corruption, so the block is not fit for release. |
-| Early-departure edge | `early_departure_edge_3841`: design and model agree word for word and in cycle, but the test expects every word to leave early at L 3,841, where the model keeps 2,390 client words on time. |
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but 1,929 words leave flagged unprotected after the lock, above the check's bound of eight frames of words, which was set before the settled-block protection rule. |
 | Word in the first cycle after reset | A word arriving in the first cycle after reset never fell due in the window memory. The start flag is now set one cycle earlier and `window_departure.first_arrival` passes. On the change, the four `latency_*` tests and `reset_rx_traffic` pass with the latency unchanged at 2,553 cycles, but the whole top-level CI set has not yet been run to its end, so the line stays until it has. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
