@@ -80,7 +80,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 93.9% of lines and 98.6% of branches merged over the unit benches and both builds; 42 of 46 cover points hit, 4 listed as known gaps | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,845 of 1,951) and 98.8% of branches (1,135 of 1,149) merged over the unit benches and both builds; 44 of 46 cover points hit, the other 2 listed as known gaps | `make coverage` |
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs pass in one `make formal` run (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), 1,833 s under the CI load; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), m34 a known survivor (a branch that no build elaborates); the whole table ran in 2,198 s under the CI load | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
@@ -111,7 +111,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top misses 320 MHz by 18 ps in the window memory's flip combining, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`). Alone, the scheduler misses by 226 ps, the store by 200 ps and the window memory by 106 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The lite build was not synthesized on this RTL. |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 3.4 million cells and 408,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells after its reduction. |
-| CI time | The last full CI run before the present scheme took 3,689 s (`.ci/run`), above the half hour aimed at. CI now starts the proofs and the mutant table first, lints and elaborates both builds at once, runs every test suite at once with the top-level tests three at a time on each build, builds unit mutants without coverage through ccache after their baseline, and starts the mutants' equivalence proofs with the table. A full run of this scheme has not been timed to its end. Under a load average of about 40 on the 8-core machine, lint and elaboration took 914 s (194 s of processor time) and the m20 proof 1,933 s (1,385 s of processor time); a top-level mutant then built in 6 to 13 s and a decoder mutant in 14 to 35 s. |
+| CI time | `.ci/run` took 3,668 s on a clean clone of this release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s from the tests' data. Other work shared the machine during that run. In that run the top-level suite failed only on three listed tests that now pass on both builds (`post_fec_4.5e-3`, `lock_cold_staircase`, `early_departure_edge_3841`), which have since come off the list; it was not run again. |
 | Gate-level netlist of this tree | `make gate-sim` ran on the earlier full netlist (before the receive, router and departure changes of this release), with only the aligner taken again from this RTL for the reset check. The assembled netlist of this tree has not been simulated. |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The netlist was synthesized before the last change to the scheduler's slot eviction. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
