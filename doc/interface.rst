@@ -501,6 +501,18 @@ up. A block is therefore protected only once the chain behind it has settled.
   flags are taken (see *Row flags* below).
 * A block is settled when it is protected, or when it is decoded and every
   component of its row set is zero when it freezes.
+* A decoded block is not protected, whatever the block before it, if the line
+  was stopped at any time between the arrival of its first word and the
+  taking of its row flags.
+
+The line is stopped from the T_STOP-th cycle in a row in which no
+frame-aligned word arrives until the next frame-aligned word arrives. A stop
+cuts the decoding short, because no period starts while no block arrives:
+the blocks in the window keep the periods they have had, and their words
+still depart *L* cycles after they arrived. Such a block can leave a
+miscorrected row with zero state that a later period would have corrected
+through its column set, so its row flags cannot be trusted. A stop that
+begins after a block's row flags are taken does not touch that block.
 
 A chain start protects its first block at once. After a lock,
 and after a flush or a line stop, protection starts with the block after the
@@ -577,6 +589,10 @@ overrun may occur.
      - 6 cycles
      - Row flags of a block are taken this long before its first word
        departs
+   * - T_STOP
+     - 256 cycles
+     - Cycles in a row without a frame-aligned word after which the line is
+       stopped
    * - G_MAX
      - 384
      - Counted groups per period
@@ -649,13 +665,18 @@ bytes departs unprotected. The cases below show the rule at the default *L*.
   than its full decoding.
 * Mode lock. The frames that arrive while the mode is unknown are flagged
   whole (see `Modes`_).
-* Line stop. When ``rx_line_valid_i`` stays low for a few thousand cycles,
+* Line stop. T_STOP cycles after the last frame-aligned word arrived, the
+  line is stopped (see `The staircase window`_). Every block whose row flags
+  are taken from then on, until the first block that arrives after the stop,
+  is not protected, so its words depart flagged and without row flags. Blocks
+  whose row flags were taken before keep them, and their words leave
+  unflagged. When ``rx_line_valid_i`` stays low for a few thousand cycles,
   the block in mid-arrival starts to depart before it is complete. It is not
   decoded, so every word of it is flagged, also the words that arrive after
-  the stop. The blocks before it were complete and their decoding ended
-  with the last period before the stop, so their words depart during the stop
-  with their row flags and without the unprotected flag. The block after it is
-  decoded, and protection returns as after a flush.
+  the stop. The block after it is decoded, and protection returns as after a
+  flush. A stop short enough for the block in mid-arrival to complete in
+  time leaves that block decoded; the blocks before it are still not
+  protected, and protection returns once a block freezes clean.
 * RS mode. A frame row that was decoded before a flush keeps its corrections
   and flags.
 
