@@ -153,12 +153,9 @@ module dsn_rs_decoder #(
         fix_o
     ));
 `endif
-  end else begin : g_bypass
-    assign fix_o             = '0;
-    assign fix_valid_o       = 1'b0;
-    assign row_flag_o        = '0;
-    assign corrected_bytes_o = '0;
-    assign uncorrectable_o   = '0;
+  end else begin : g_no_codec
+    // The top builds this unit only with the RS codec
+    $error("dsn_rs_decoder needs CFG.rs_enable");
   end
 
 endmodule
