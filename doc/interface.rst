@@ -58,11 +58,12 @@ All ports are synchronous to ``clk`` except ``rst_n``.
    * - ``rx_client_tlast_o``
      - out
      - 1
-     - Last client word of a frame
+     - Last client word of a frame. Low while ``rx_client_tvalid_o`` is low.
    * - ``rx_client_tuser_o``
      - out
      - 4
-     - Flags of the client word, see `Receive client flags`_
+     - Flags of the client word, see `Receive client flags`_. All zero while
+       ``rx_client_tvalid_o`` is low.
    * - ``tx_client_tvalid_i``
      - in
      - 1

@@ -82,7 +82,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
 | Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,845 of 1,951) and 98.8% of branches (1,135 of 1,149) merged over the unit benches and both builds; 44 of 46 cover points hit, the other 2 listed as known gaps | `make coverage` |
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs pass in one `make formal` run (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), 1,833 s under the CI load; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), m34 a known survivor (a branch that no build elaborates); the whole table ran in 2,198 s under the CI load | `make mutants` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch it changed and m35 was drawn in its place; m35 is killed (`make mutants MUTANT_IDS=m35`, alone). The whole table last ran in 2,198 s under the CI load, before that change | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check passes: every control output known from reset to cycle 1,068 with the line looped back, on the earlier full netlist with the aligner synthesized again after the reset of its newer word register; `loop_ber0_full` passes in each of seven builds that together take every unit netlist of the earlier netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed by 18 ps: worst slack -18 ps, total -480 ps, all 115 failing endpoints in the window memory's flip combining (`u_rmw.gather_mask`) after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,470 cells, 418,297 registers, 472,261 µm² for the full build | `make synth` |
@@ -105,7 +105,6 @@ runner fails on any other failure and on a listed test that passes.
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but 1,929 words leave flagged unprotected after the lock, above the check's bound of eight frames of words, which was set before the settled-block protection rule. |
 | Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
-| Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has finished, so it stays a known survivor. An eqy proof at `dsn_rs_decoder` with the configuration of the builds was tried and did not finish its partition step in 1,200 s. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 18 ps in the window memory's flip combining, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`). Alone, the scheduler misses by 226 ps, the store by 200 ps and the window memory by 106 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The lite build was not synthesized on this RTL. |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
