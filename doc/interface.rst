@@ -613,7 +613,10 @@ to every word of *B*\ :sub:`j`, including words that depart before the period
 start at which it freezes. Column sets never flag data. A block that is not
 protected has no row flags. The flagged rows of a block are counted in
 ``UNCORR_ROWS`` once, when it freezes or when its first word departs,
-whichever comes first.
+whichever comes first, with the protection that the block has by the chain
+rule and by the line stops seen up to then. A block that freezes at a period
+start and loses its protection to a line stop before its row flags are taken
+keeps its rows in the count, although its words depart without row flags.
 
 RS decoding
 ~~~~~~~~~~~
