@@ -600,10 +600,38 @@ module dsn_sched_issue #(
   no_token_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_tokens_ok);
 
-  // Everything of a period has landed before the flags of its frozen blocks are taken
-  sequence_ends_a :
+  // Every data flip of a period has left for the window memory by s + T_SCHED - F_LEAD,
+  // also in an overrun and in a period whose sequence started late
+  logic assert_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_started_q <= 1'b0;
+    end else if (start_now) begin
+      assert_started_q <= 1'b1;
+    end
+  end
+
+  flips_sent_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      period_delay == cycle_t'(T_SCHED - FLAGS_LEAD) && !restart_q |-> state_q == SEQ_IDLE);
+      assert_started_q && period_delay == cycle_t'(T_SCHED - FLAGS_LEAD) |-> flip_out_q == '0);
+
+  // A set takes no update once its block is frozen, so its row flags see every decode. Only
+  // crossing updates into sets that are not frozen may still be queued after T_SCHED.
+  logic assert_frozen_drained;
+  always_comb begin
+    assert_frozen_drained = 1'b1;
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      if (rec_valid_i[tag] && tag_mapped_i[tag] && rec_frozen_i[tag]
+          && (token_at[tag_slot_i[tag]] != '0 || own_token_at[tag_slot_i[tag]] != '0
+          || busy_at[tag_slot_i[tag]])) begin
+        assert_frozen_drained = 1'b0;
+      end
+    end
+  end
+
+  frozen_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n) assert_frozen_drained);
 `endif
 
 endmodule

@@ -344,11 +344,17 @@ module dsn_window_scheduler #(
     end
   end
 
-  // Every flip of a period has landed by s + T_SCHED
+  // Every flip of a period has landed by s + T_SCHED, also in an overrun. Crossing updates into
+  // a set that is not frozen may still be queued then, so they are checked only after a
+  // sequence that ended in time.
   flips_landed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
+      assert_started_q && assert_since_start == cycle_t'(T_SCHED) |-> flips_idle_i && addr_empty);
+
+  updates_landed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
       assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED)
-      |-> flips_idle_i && addr_empty && route_empty && queues_empty_i);
+      |-> route_empty && queues_empty_i);
 
   no_flip_late_a :
   assert property (@(posedge clk) disable iff (!rst_n)
