@@ -172,6 +172,17 @@ skipped in the issue logic, so a quiet window costs a few cycles a pass.
 Decoders are clocked through ``dsn_clock_gate`` and run only while groups are
 in flight.
 
+In an overrun the sequencer stops issuing at *s* + T_ISSUE, but the crossing
+updates already on their way are never dropped. A flood on one store lane
+drains at one update a cycle, so the sequencer can still be waiting for a set
+at the next period start. That start then abandons the sequence and counts the
+overrun, and the next sequence begins once the queues are empty. Data flips do
+not wait behind the store queues, and a set stops taking updates once its
+block is frozen, so neither the departing words nor the row flags see the late
+updates. The assertions ``flips_sent_a``, ``flips_landed_a`` and
+``frozen_drained_a`` check this, while ``updates_landed_a`` asks for empty
+queues at T_SCHED only after a sequence that ended in time.
+
 Crossing updates go back to the store through a router (``dsn_sched_route``).
 On the way in, every flip of a decoded group gets its target lane and entry
 and its rank among the flips that the decoders offer for the same lane. The
@@ -430,7 +441,7 @@ least once over the merged data.
      - ``overrun_one_lane``, core bench
    * - ``c_overrun_period_start``
      - Sequence still running at the next period start
-     - none
+     - ``one_lane_clean``
    * - ``c_veto_block_column``
      - Flip into a block that may not change, column side
      - ``align_offsets``, ``burst_1000``, ``clock_gating_1e-4``, core bench
@@ -484,11 +495,8 @@ corrected with flips whose crossing updates all go to lane 0 of the next set,
 so one store lane takes a few hundred updates while the rest of the sequence
 waits. At BER 2e-3 with every second row this leaves groups to issue at
 T_ISSUE, and the period is abandoned. On a clean line with every third row
-(``one_lane_clean``) the scheduler's assertion ``sequence_ends_a`` stops the
-run 497 cycles after the period's first word entered the receive line, so the
-test is a known issue. The assertion appears to require every sequence to end
-about T_SCHED into its period, so no passing run seems able to reach
-``c_overrun_period_start``, and ``c_veto_block_row`` is reached by no stimulus
-within the specification that we found (``dv/cover/known_gaps.txt`` gives both
-reasons). ``make coverage`` fails on these two points until a test reaches
-them.
+(``one_lane_clean``) the sequencer is still waiting for the next set at the
+next period start, which abandons the sequence and reaches
+``c_overrun_period_start``. ``c_veto_block_row`` is reached by no stimulus
+within the specification that we found (``dv/cover/known_gaps.txt`` gives the
+reason), and ``make coverage`` fails on it until a test reaches it.
