@@ -11,11 +11,26 @@ kept in ``tools/``, whose README gives their versions.
 Constraints
 -----------
 
-There is one clock, ``clk``, at 3,125 ps (320 MHz), with 60 ps of
-uncertainty. Every data port has a maximum delay of a third of the period
-(1,031 ps) and a minimum delay of 20 ps, on inputs and outputs alike. When a
-unit is built alone, its ports take the same budgets, which is pessimistic
-where the neighbour drives or captures the port with a register.
+There is one clock, ``clk``, at 3,125 ps (320 MHz). Setup is checked with
+60 ps of clock uncertainty and hold with 20 ps. After the clock tree is built
+the skew between the registers of a unit is timed from the tree itself, so the
+hold margin only covers the skew to a neighbour's leaves and on-chip
+variation at the fast corner. With 60 ps on hold as well, every
+register-to-register copy missed hold at the fast corner, where a register's
+clock-to-output is about 30 ps, and layout spent most of its buffers on that.
+
+Every data port has a maximum delay of a third of the period (1,031 ps). The
+minimum delay of an output is 20 ps. An input of a unit is always driven by a
+register of its neighbour on the same clock tree, so its minimum delay is that
+register's shortest clock-to-output at the fast corner (30 ps, a
+``DFFHQNx1`` with one load), and both input delays are counted from the clock
+at one of the unit's own registers rather than at the port. Counted from the
+port, an input would change a whole tree insertion delay (up to 617 ps in the
+window memory) before the unit's registers see the edge, and every input would
+need a chain of hold buffers as long as that. The synthesis tool takes that
+register's clock as ideal, so its figures do not change. When a unit is built
+alone its outputs take the same budgets as at the top, which is pessimistic
+where the neighbour captures the port with a register.
 
 There are two exceptions. ``rst_n`` is a false path, because it is asserted
 asynchronously and reaches the logic only through the reset synchronizers,
@@ -69,15 +84,75 @@ whose detailed routing would not finish in the time we have.
 
 Two scripts in ``syn/`` extend the flow with OpenROAD commands only.
 ``post_cts.tcl`` repairs hold again after the clock tree with a higher buffer
-limit, because wide register-to-register copies miss hold at the fast corner
-and the flow's own repair stops at its limit. ``layout_checks.tcl`` counts
-signal nets without wires and reports worst setup and hold slack at each
-corner. After a finished layout ``make pnr`` fails on an unrouted net, a
-router DRC violation or a negative slack at either corner.
+limit, because wide register-to-register copies can miss hold at the fast
+corner and the flow's own repair stops at its limit. ``layout_checks.tcl``
+counts cells, signal nets without wires and the entries of the router's DRC
+report, and reports worst setup and hold slack at each corner. A third,
+``layout_summary.tcl``, reads those figures for one unit or many and fails on
+an unrouted net, a router DRC violation, a negative slack at either corner, or
+a check log or DRC report that is missing or cut short. ``make pnr`` runs it
+on its unit after a finished layout.
 
 ``make equiv`` proves the routed netlist of ``PNR_UNIT`` (without fill and
 tap cells) equal to its RTL, with registers free to move, and fails on any
 answer other than a proof.
+
+``make pnr-units`` takes every unit of ``PNR_UNITS`` in turn, smallest first,
+through ``make pnr`` and ``make equiv``, and ``make pnr-summary`` then gives
+one line per unit and fails if any unit missed. The units are the ones that
+``make synth`` builds apart, with three changes. The register file
+``dsn_regs`` (with the performance monitor inside it) and the error inserter
+are laid out on their own, although ``make synth`` builds them as part of the
+top's logic. The RS codecs are laid out in their stage wrappers
+(``dsn_tx_rs_stage``, ``dsn_rx_rs_stage``), which add the delay line of the
+bypassed word. The sixteen component decoders are laid out as one
+``dsn_bch_decoder``.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+The whole top is far too large for one layout, and the syndrome store (about
+800,000 cells) and the scheduler (about 420,000) are the largest units. We
+tried which smaller values of ``dsn_fec_pkg::dsn_cfg_t`` build, by elaborating
+each large unit with the value set in the package and synthesizing the ones
+that elaborated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration (block, field, t, lanes)
+     - Elaborates
+     - Refused
+     - Store after synthesis
+   * - 510, GF(2^10), 3, 16 (full)
+     - every unit
+     -
+     - 795,424 cells, -200 ps
+   * - 510, GF(2^10), 3, 4
+     - store, component decoder
+     - scheduler (48 flips a group, power-of-two router ports)
+     - 496,197 cells, -214 ps
+   * - 510, GF(2^10), 3, 8
+     - store, component decoder
+     - scheduler (as above)
+     - not run
+   * - 128, GF(2^8), 3, 4
+     - store
+     - scheduler (510-bit blocks), arrival and encoder (510 x 510 over
+       GF(2^10)), component decoder (locator tables for GF(2^10), t = 3)
+     - 167,238 cells, -10 ps
+   * - 16, GF(2^5), 2, 4 (formal size)
+     - store, component decoder
+     - scheduler, arrival, encoder (as above)
+     - 33,943 cells, -108 ps
+
+The window memory, the arrival unit and the encoder read no field of the
+struct, so they elaborate to the same unit at every size, and only the full
+size exists for them. The scheduler builds at the full size only. The store
+builds at every size we tried, but misses at each of them on the same path as
+at the full size (``upd_i`` into a lane, see Failing paths), which is its
+input budget and does not shrink with the store. The component decoder at the
+formal size takes the t = 2 locator, which is not the one of the product.
 
 Results
 -------
@@ -95,11 +170,11 @@ assembled netlist timed as one design):
      - Worst setup slack (ps)
      - Total negative slack (ps)
    * - Full (``rtl/dsn_fec_syn.f``)
-     - 2,745,442
+     - 2,829,081
      - 417,221
-     - 462,092
-     - -150
-     - -9,127
+     - 471,741
+     - +136
+     - 0
    * - Lite (``rtl/dsn_fec_lite_syn.f``), earlier RTL
      - 3,099,064
      - 369,595
@@ -107,11 +182,12 @@ assembled netlist timed as one design):
      - -284
      - -652,454
 
-The full build was synthesized on the RTL of this release but for the last
-change to the scheduler's slot eviction (see below). The lite build was
+The full build was synthesized on the RTL of this release. Its worst path
+runs from the aligner's ``out_frame`` register into the scheduler's row flags
+(``u_flags.rows_q``). The lite build was
 synthesized once, on earlier RTL whose window memory still missed by 284 ps,
 and has not been run again. The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
-and 11 ``fakeram7_256x32`` macros, and 18,980 cells of the top's own logic.
+and 11 ``fakeram7_256x32`` macros, and 18,989 cells of the top's own logic.
 The slacks time data pins and outputs with the reported-slack model (ideal
 clocks, wires by fan-out). Recovery at the asynchronous resets is reported
 apart and left out of these figures, because the synchronized resets are
@@ -149,12 +225,12 @@ whole-top figures above assemble:
      - +508
      - +9
    * - ``dsn_window_scheduler``
-     - 421,166
+     - 504,805
      - 79,528
-     - 60,616
-     - -604
-     - +195
-     - +67
+     - 70,265
+     - -109
+     - +528
+     - +55
    * - ``dsn_window_memory``
      - 374,828
      - 58,664
@@ -226,7 +302,9 @@ on the way to the parity bits. The cycle timing of the unit is unchanged, so
 the transmit line is the same word for word. The worst path in the layout
 estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 
-Layout, from ``make pnr PNR_UNIT=NAME``:
+Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME`` with
+``PNR_CORES=4`` (run by ``make pnr-units``), and the proof of the routed
+netlist from ``make equiv PNR_UNIT=NAME``:
 
 .. list-table::
    :header-rows: 1
@@ -238,54 +316,72 @@ Layout, from ``make pnr PNR_UNIT=NAME``:
      - Hold slack WC / BC (ps)
      - Router DRC
      - Unrouted nets
+     - Equivalence
+   * - ``dsn_regs``
+     - routed, GDS
+     - 3,405
+     - +705 / +848
+     - +9 / +7
+     - 0
+     - 0
+     - proved
+   * - ``dsn_err_inserter``
+     - routed, GDS
+     - 13,738
+     - +805 / +891
+     - +21 / +14
+     - 0
+     - 0
+     - proved
    * - ``dsn_bch_decoder``
      - routed, GDS
-     - 15,168
-     - +1,532 / +1,846
-     - +81 / +6
+     - 13,787
+     - +1,531 / +1,913
+     - +24 / +11
      - 0
      - 0
+     - proved
    * - ``dsn_rx_aligner``
      - routed, GDS
-     - 40,072
-     - +1,108 / +1,797
-     - +76 / +4
+     - 26,363
+     - +1,050 / +1,829
+     - +10 / +5
      - 0
      - 0
+     - proved
    * - ``dsn_rx_deframer``
      - routed, GDS
-     - 59,408
-     - +481 / +1,309
-     - +76 / +5
+     - 34,534
+     - +914 / +1,488
+     - +9 / +5
      - 0
      - 0
-   * - ``dsn_rs_encoder``
-     - global route (``PNR_STAGE=grt``)
-     - 59,032
-     - +1,079 (worse corner)
-     - +4 (worse corner)
-     - not routed
-     - not routed
-   * - ``dsn_window_memory``
-     - clock tree, stopped
-     - not counted
-     - +1 (after the clock tree)
-     - -126 when stopped
-     - not routed
-     - not routed
+     - proved
+   * - ``dsn_tx_rs_stage``
+     - routed, GDS
+     - 45,288
+     - +1,439 / +1,717
+     - +16 / +6
+     - 0
+     - 0
+     - proved
+   * - ``dsn_tx_framer``
+     - routed, GDS
+     - 92,345
+     - +549 / +748
+     - +13 / +7
+     - 0
+     - 0
+     - proved
 
-Cells after layout count standard cells with tap cells and without fill. At
-global route the flow gives one slack over both corners, with wires from the
-global router. Most of
-the growth is hold buffers. In ``dsn_rx_aligner`` 15,944 of the 40,072 cells
-and in ``dsn_rx_deframer`` 28,147 of the 59,408 are buffers that timing repair
-inserted. A register-to-register copy of a 512-bit word misses hold at the
-fast corner because the 60 ps of clock uncertainty, which the constraints
-apply to hold as well, is longer than the clock-to-output delay of a register
-there (about 37 ps). ``dsn_bch_decoder`` needed 1,577.
-
-The three routed units were proved equal to their RTL by
-``make equiv PNR_UNIT=NAME``.
+Cells after layout count standard cells with tap cells and without fill.
+Every unit was laid out at the full size of the configuration, on the RTL of
+this release. With hold
+apart from setup and the inputs counted from the unit's own clock tree, hold
+repair after the clock tree inserted 760 buffers in ``dsn_rx_aligner`` and 15
+in ``dsn_rx_deframer``. Under the earlier constraints, with 60 ps on hold and
+inputs counted from the port, timing repair had added 15,944 and 28,147
+buffers to these two units, most of them for hold.
 
 Failing paths
 -------------
@@ -304,37 +400,202 @@ the slow corner, of ``make synth`` for the whole top and of
      - Slack (ps)
      - Proposed RTL change
    * - ``dsn_window_scheduler``
-     - ``u_route.level_q`` to ``u_route.upd_q`` (whole top, every one of its
-       failing endpoints)
-     - -150
-     - The router picks a group straight from its input when it is idle, and
-       otherwise from the buffer head. The buffer-head multiplexer, steered
-       by the level, feeds the direct-pick multiplexer and the delta lookup
-       in front of ``upd_q``. Give the direct pick its own delta lookup on
-       the incoming group number, so that the buffer multiplexer leaves this
-       path, and compare the raw position bits (with the offset of the row
-       half) beside the half compare. Two attempts were made on this unit's
-       paths, so this is listed rather than changed.
-   * - ``dsn_window_scheduler``
-     - ``resp_i`` to ``u_route.upd_q`` (alone)
-     - -604
-     - The unit's 1,031 ps input budget in front of the direct pick. At the
-       top ``resp_i`` comes from the output registers of the component
-       decoders and the path does not fail. The change above also takes the
-       ranking off this path.
+     - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
+     - -109
+     - The unit's 1,031 ps input budget in front of the full ranks of an
+       arriving group (pairwise lane compares and a popcount of up to 47
+       bits) and the write into the 32 buffer entries. At the top ``resp_i``
+       comes from the output registers of the component decoders and the
+       path does not fail. To close it at the unit too, keep groups unranked
+       in the buffer and rank the buffer head when it is loaded, and compare
+       the raw lane bits of each pair of flips for each pair of halves beside
+       the half compares.
    * - ``dsn_syndrome_store``
      - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
      - -200
      - The input budget in front of the two merges and the placement into
        the queue array. At the top ``upd_i`` comes from the router's output
        register and the path does not fail. To close it at the unit too,
-       register the queue's bank items and write enables for one cycle and
-       forward from that stage to the head read.
+       register the placed items with their places and write enables, write
+       the banks from that stage in the next cycle, and let the head read take
+       an item from the stage until it is in the array. About 900 ps of the
+       path lie in the bank choice after the placement, which this cut takes
+       off and a register on the bank items would not. A trial of this cut,
+       not adopted because it has not been simulated, gave -175 ps in
+       ``make synth-unit-dsn_syndrome_store``. The worst path then ran from
+       ``upd_i`` through the merges and the room check into the
+       ``lane_ready_o`` register, and register to register fell from +508 ps to
+       +241 ps through the head read, so the room check needs a cut of its
+       own as well.
+
+The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
+by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
+direct pick of its own. When the router is idle, an arriving group sends its
+first wave in the same cycle, and that wave now comes from the arriving group
+alone: its own delta lookup, and a tally of at most four earlier flips per
+lane, counted in a prefix over the 16 decoder lanes, in place of the full
+ranks. The buffer head feeds only the pick register, and the pick register's
+own wave is selected against the direct one at the output. The cycle timing
+of the router's outputs is unchanged. An assertion in ``dsn_sched_route``
+checks the tally against the full ranks in every cycle of simulation. The
+whole top then meets with +136 ps, and the worst path of the scheduler alone
+that is not on an input is +528 ps. The list of the scheduler's 300 worst
+endpoints holds only the router's buffer and pick registers, so other input
+paths of the unit alone are not seen there. In an earlier run on nearly the
+same RTL (only the router's pop differed) ``u_issue.budget_q`` from
+``group_nonzero_i`` missed by 134 ps and ``u_flags.rows_q`` from
+``col_load_i`` by 95 ps, both input budgets of the unit alone.
 
 The window memory's path from ``u_flip_in.pending`` to the flip queues, which
 missed by 284 ps, was closed by an intake register in front of each macro's
 queue and a queue held as columns, and the arrival-row path of the syndrome
 store by registering the routed rows.
+
+Gate-level simulation
+---------------------
+
+``make gate-sim`` simulates the netlist that ``make synth`` assembles in
+``build/syn_flow/dsn_fec``: the glue netlist of the top's own logic and the
+unit netlists that its ``units.txt`` names. The cells are the ASAP7 RVT
+models and ``empty.v`` of the flow scripts' platform (``verilog/stdcell``),
+and the macros are the models in ``rtl/macros``. The cells run without their
+timing, so this checks the function and the reset of the netlist, not its
+timing. Like ``make pnr``, it is not part of CI. It fails on an unknown
+control output after reset, a failing test, a run without its pass line, and
+a missing netlist, unit netlist or cell model file.
+
+The reset check (``dv/gate/dsn_gate_reset_tb.sv``) runs the whole netlist in
+four states with no random start value, so every register and every macro
+word starts unknown. ``rst_n`` is low from time zero for four clock cycles,
+as in the top-level testbench. The specification sets no minimum, because
+the assertion is asynchronous. The block leaves reset at the second rising
+edge after ``rst_n`` rises, and from that edge on the testbench checks in
+every cycle that the control outputs are known: ``rx_client_tvalid_o``,
+``rx_client_tlast_o``, ``rx_client_tuser_o``, ``tx_client_tready_o``,
+``tx_line_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. In the first
+cycle after reset it reads ID, which must return 0xD5EC0100 without an
+error, and then BUILD, which must be known. After that the transmit line is
+looped back to the receive line with random client words for
+``GATE_TRAFFIC`` cycles (1,000 by default), so that the control outputs are
+also checked while the datapaths run on macros that started unknown.
+
+The top-level test is the C++ testbench of ``dv/tb``, built as for
+``make test-top-sim`` but without the queue probe (``TB_NO_SCOPE_TABLE``),
+which reads internal scopes that a netlist does not have. It runs
+``GATE_TEST``, by default ``loop_ber0_full`` (30 frames from the client
+through the transmitter and the line into the receiver at one word a cycle,
+with every client word compared with the model). One testbench build of the
+whole netlist would need about 20 GB by the estimate below, more than our
+shared 24 GB machine can give one job, so the test runs once for each of
+seven parts (``GATE_PARTS``). A part takes the glue
+netlist, the netlists of its own units and the RTL of the other units, and
+every unit netlist is in exactly one part. A unit built from RTL gets the
+parameters that the top gives it (``SYN_PARAMS_NAME``, so
+``OUTSTANDING=32`` for the scheduler) from a copy of its source in the
+build folder, because the glue netlist instantiates it without parameters.
+``GATE_RTL_ROOT`` names the tree whose RTL fills the parts, which must be
+the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
+``GATE_ROOT`` can point at a netlist that another tree made.
+
+The runs below took the netlist of the full build whose synthesis figures
+are given above (2,745,442 cells), made from the tree of commit 368b8b0,
+with the RTL of that commit in the parts. That RTL differs from this release
+only in the scheduler's slot eviction after a flush. The machine was shared
+and heavily loaded (a load of about 45 on 8 cores), so the times are long
+and vary. Peaks are resident memory. Each part ran ``loop_ber0_full`` with
+seed 1, 10,751 cycles, and each compared 6,664 receive client words with
+the model without a difference. A first run of the store's part at half
+length (``GATE_SCALE=0.5``) compared 3,094 words without a difference but
+failed the test's own check for words after the warm-up, which that length
+does not reach. Its binary then passed at full length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Build
+     - Run
+     - Result
+   * - Reset check
+     - Whole top
+     - 509 s and 4.7 GB with the run
+     - 1,068 cycles
+     - Fails: ``rx_client_tvalid_o``, ``rx_client_tlast_o`` and
+       ``rx_client_tuser_o`` are unknown from cycle 313 to the end
+       (711 cycles). The other control outputs are known in every
+       checked cycle, and ID reads 0xD5EC0100.
+   * - Part ``misc``
+     - Sixteen component decoders, transmit framer, RS encoder, deframer
+       and aligner (364,957 cells)
+     - 55 s
+     - 43 cycles/s
+     - Pass
+   * - Part ``scheduler``
+     - Window scheduler (421,166 cells)
+     - 385 s, 4.2 GB
+     - 47 cycles/s, 1.9 GB
+     - Pass
+   * - Part ``memory``
+     - Window memory (374,828 cells)
+     - 169 s, 3.0 GB
+     - 8 cycles/s, 1.3 GB
+     - Pass
+   * - Part ``arrival``
+     - Arrival syndromes (270,785 cells)
+     - 191 s, 2.4 GB
+     - 4 cycles/s, 0.8 GB
+     - Pass
+   * - Part ``encoder``
+     - Staircase encoder (231,946 cells)
+     - 178 s, 2.3 GB
+     - 4 cycles/s, 0.7 GB
+     - Pass
+   * - Part ``rsdecoder``
+     - RS decoder (267,373 cells)
+     - 263 s, 2.2 GB
+     - 5 cycles/s, 0.7 GB
+     - Pass
+   * - Part ``store``
+     - Syndrome store (795,424 cells)
+     - 204 s, 6.3 GB
+     - 55 cycles/s, 4.3 GB
+     - Pass
+
+The reset check fails in the receive aligner. Its output word, ``valid``
+included, becomes unknown in cycle 294, when the aligner first confirms the
+frame, although every transmit line word looped back to it up to then is
+known. The deframer's outputs follow. The same testbench on the RTL
+(``make gate-reset-rtl``) keeps every control output known from the start of
+reset to the end, and the aligner's output word was known in every cycle
+from 290 to 330, where we printed it. So the unknown comes
+from the aligner's netlist, either from a register without reset whose value
+the synthesized gates pass on where the RTL's ``if`` hides it, or from gate
+logic that is more pessimistic about unknowns than the hardware. With the
+netlist's registers started at random values instead, and the macros still
+unknown,
+the check passed to cycle 368, so the unknown comes from a register without
+reset and not from a macro. The aligner's netlist also passed the top-level
+test from a random start (part ``misc``). The register and the gate that
+passes its unknown on have not been found, so the failure stands in the
+known issues. An earlier form of the check, with random words on the
+receive line that never gave a frame, passed on the whole netlist
+(268 cycles).
+
+The RTL run shows two more things from an unknown start. ``gate_holds_a`` of
+``dsn_store_lane`` fails in every cycle, because it compares syndrome state
+that has no reset (an unknown never equals itself in four states), and
+``a_cycles_count`` of ``dsn_perf_monitor`` fails once just after reset. The
+CI tests start from random values, where neither fires.
+
+A testbench build of the whole netlist was not tried. Builds of single
+units with the simulator and a small harness of our own took 0.54 GB for 76,000 cells, 1.95 GB for 232,000
+and 3.0 GB for 421,000, about 7 kB a cell, which gives about 20 GB for the
+2.7 million cells of the top. Under an address space limit of 10 GB, parts
+of 375,000 to 796,000 cells stopped at 3.0 to 5.8 GB resident, because the
+build reserves far more address space than it uses. The store's part
+stopped in the same way under 20 GB and built under 40 GB, so
+``GATE_MEMORY`` is 40 GB.
 
 What was not run
 ----------------
@@ -342,23 +603,25 @@ What was not run
 - ``make synth`` takes a unit's earlier netlist when its elaboration, script,
   constraints and libraries are unchanged, because the synthesis tool gives
   the same netlist for the same inputs. The full-build figures above come
-  from one such run, in which every unit whose RTL had changed was
-  synthesized again. The last change to the scheduler's slot eviction after a
-  flush (a tag and slot compare in ``dsn_sched_period``) came after that run
-  and was not synthesized.
+  from one such run, in which the scheduler was synthesized again and every
+  other unit's netlist was taken from an earlier run whose elaboration
+  matched.
 - The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- Layout was run for five units. Three finished, ``dsn_rs_encoder`` was
-  taken to global routing only, to try that stage, and ``dsn_window_memory``
-  was stopped after 23 minutes in the clock tree step. Setup was met there
-  (+1 ps at the slow corner), but the flow's hold repair stopped at its limit
-  of 45,549 buffers with hold short by up to 354 ps at
-  ``u_flip_in.input_flip``. The second repair had added 9,421 buffers and
-  brought that to 126 ps when it was stopped. The clock reaches the
-  registers of this unit up to 617 ps after the port, while an input may
-  change 20 ps after the edge, so every input path needs a long chain of
-  hold buffers. The other six units were not laid out. These layouts were
-  made before the later RTL changes and were not repeated.
-- ``make equiv`` was run on the three routed units only.
-- No gate-level simulation of a netlist was run.
+- Layout was run only for the units that can be laid out before the
+  scheduler's timing fix: the registers, the error inserter, the component
+  decoder, the aligner, the deframer, the framer and the two RS stages. The
+  syndrome store, the scheduler, the window memory, the arrival unit and the
+  staircase encoder were not laid out on this RTL and these constraints. The
+  RS decoder stage (``dsn_rx_rs_stage``, 267,178 cells after synthesis) was
+  started last and stopped in synthesis, before its layout began, for lack
+  of time.
+- The store was not laid out at a reduced size. Selecting one needs a
+  configuration value in the package that the layout's file list can pick,
+  which is not there yet, and the store misses its input budget at every
+  size that builds (see Reduced sizes).
+- Gate-level simulation ran on the synthesized netlist only, not on routed
+  netlists, and without timing. The top-level test ran on each of the seven
+  parts, with RTL for the units outside each part, never on the whole
+  netlist at once, and only at BER 0.

@@ -24,6 +24,8 @@ module dsn_window_memory
     // verilator lint_off UNUSEDSIGNAL
     input  rx_word_t                     word_i,
     // verilator lint_on UNUSEDSIGNAL
+    // word_i.valid two cycles ahead
+    input  logic                         arrival_ahead_i,
     output dep_word_t                    dep_o,
     input  flip_t       [FLIP_GROUP-1:0] sc_flip_i,
     input  logic                         sc_flip_valid_i,
@@ -107,9 +109,12 @@ module dsn_window_memory
   logic                    overwrite;
   logic                    depart;
 
+  // Occupancy counts each word two cycles before it arrives, in step with the departure
+  // reads. A word pushed out by a full window is then read in time to leave in the cycle
+  // that the word replacing it arrives.
   assign timed     = due && early_pending == '0;
   assign skip      = due && early_pending != '0;
-  assign overwrite = word_i.valid && resident == RESIDENT_W'(WIN_WORDS) && !timed;
+  assign overwrite = arrival_ahead_i && resident == RESIDENT_W'(WIN_WORDS) && !timed;
   assign depart    = timed || overwrite;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,7 +130,7 @@ module dsn_window_memory
       if (depart) begin
         depart_at <= next_place(depart_at);
       end
-      resident      <= resident + RESIDENT_W'(word_i.valid) - RESIDENT_W'(depart);
+      resident      <= resident + RESIDENT_W'(arrival_ahead_i) - RESIDENT_W'(depart);
       early_pending <= early_pending + RESIDENT_W'(overwrite) - RESIDENT_W'(skip);
     end
   end
@@ -222,6 +227,7 @@ module dsn_window_memory
   logic [   MACROS-1:0]                    rmw_sc_idle;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_ones;
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_zeros;
+  logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_pairs;
 
   always_comb begin
     for (int b = 0; b < WIN_BANKS; b++) begin
@@ -296,6 +302,7 @@ module dsn_window_memory
           .rdata_i(rdata),
           .ones_o(macro_ones[M]),
           .zeros_o(macro_zeros[M]),
+          .pairs_o(macro_pairs[M]),
           .sc_idle_o(rmw_sc_idle[M]),
           .access_i(bank_read[b] || bank_write[b]),
           .access_row_i(bank_row[b])
@@ -380,6 +387,7 @@ module dsn_window_memory
   // Flip counts, paid out at most 63 a cycle so that no flip is lost in the narrow field
   logic [      SUM_W-1:0] sum_ones;
   logic [      SUM_W-1:0] sum_zeros;
+  logic [      SUM_W-1:0] sum_pairs;
   logic [  RESIDUE_W-1:0] residue_ones;
   logic [  RESIDUE_W-1:0] residue_zeros;
   logic [  RESIDUE_W-1:0] total_ones;
@@ -391,9 +399,11 @@ module dsn_window_memory
     if (!rst_n) begin
       sum_ones  <= '0;
       sum_zeros <= '0;
+      sum_pairs <= '0;
     end else begin
       sum_ones  <= add_counts(macro_ones);
       sum_zeros <= add_counts(macro_zeros);
+      sum_pairs <= add_counts(macro_pairs);
     end
   end
 
@@ -406,8 +416,8 @@ module dsn_window_memory
     return total;
   endfunction
 
-  assign total_ones = residue_ones + RESIDUE_W'(sum_ones);
-  assign total_zeros = residue_zeros + RESIDUE_W'(sum_zeros);
+  assign total_ones = residue_ones + RESIDUE_W'(sum_ones) + RESIDUE_W'(sum_pairs);
+  assign total_zeros = residue_zeros + RESIDUE_W'(sum_zeros) + RESIDUE_W'(sum_pairs);
   assign pay_ones = (total_ones > RESIDUE_W'({OUT_COUNT_W{1'b1}})) ? '1 : OUT_COUNT_W'(total_ones);
   assign pay_zeros   = (total_zeros > RESIDUE_W'({OUT_COUNT_W{1'b1}})) ? '1
       : OUT_COUNT_W'(total_zeros);
