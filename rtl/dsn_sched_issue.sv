@@ -617,14 +617,15 @@ module dsn_sched_issue #(
       assert_started_q && period_delay == cycle_t'(T_SCHED - FLAGS_LEAD) |-> flip_out_q == '0);
 
   // A set takes no update once its block is frozen, so its row flags see every decode. Only
-  // crossing updates into sets that are not frozen may still be queued after T_SCHED.
+  // crossing updates into sets that are not frozen may still be queued after T_SCHED. The
+  // crossing tokens are left out because a group next to a frozen block takes one that its
+  // vetoed flips never use.
   logic assert_frozen_drained;
   always_comb begin
     assert_frozen_drained = 1'b1;
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       if (rec_valid_i[tag] && tag_mapped_i[tag] && rec_frozen_i[tag]
-          && (token_at[tag_slot_i[tag]] != '0 || own_token_at[tag_slot_i[tag]] != '0
-          || busy_at[tag_slot_i[tag]])) begin
+          && (own_token_at[tag_slot_i[tag]] != '0 || busy_at[tag_slot_i[tag]])) begin
         assert_frozen_drained = 1'b0;
       end
     end
