@@ -170,6 +170,12 @@ assembled netlist timed as one design):
      - Worst setup slack (ps)
      - Total negative slack (ps)
    * - Full (``rtl/dsn_fec_syn.f``)
+     - 2,831,470
+     - 418,297
+     - 472,261
+     - -18
+     - -480
+   * - Full, before the receive changes of this release
      - 2,829,081
      - 417,221
      - 471,741
@@ -182,9 +188,18 @@ assembled netlist timed as one design):
      - -284
      - -652,454
 
-The full build was synthesized on the RTL of this release. Its worst path
-runs from the aligner's ``out_frame`` register into the scheduler's row flags
-(``u_flags.rows_q``). The lite build was
+The first full-build line was synthesized on the RTL of this release but for
+the last change to the aligner (its ``newer`` word now has a reset), with
+the constraints before the hold and input-delay settings of the layout,
+which do not change a setup figure of synthesis. It misses by 18 ps. All 115
+failing endpoints are ``gather_mask`` registers of the window memory's flip
+combining (``u_rmw``), on the path from the queue head through the row
+compare to the mask enable, whose fan-out grew when the count of flips taken
+into each mask was added for the correction counters (see Failing paths).
+The second line is the run before the receive changes (the correction
+counters, early departure in the arrival cycle, the protection rule and the
+framer's lead). It met with +136 ps, its worst path from the aligner's
+``out_frame`` register into the scheduler's row flags (``u_flags.rows_q``). The lite build was
 synthesized once, on earlier RTL whose window memory still missed by 284 ps,
 and has not been run again. The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
 and 11 ``fakeram7_256x32`` macros, and 18,989 cells of the top's own logic.
@@ -225,19 +240,19 @@ whole-top figures above assemble:
      - +508
      - +9
    * - ``dsn_window_scheduler``
-     - 504,805
-     - 79,528
-     - 70,265
-     - -109
-     - +528
-     - +55
+     - 504,665
+     - 79,609
+     - 70,250
+     - -226
+     - +247
+     - not read
    * - ``dsn_window_memory``
-     - 374,828
-     - 58,664
-     - 109,181
-     - +227
-     - +464
-     - +20
+     - 377,485
+     - 59,658
+     - 109,725
+     - -106
+     - +237
+     - not read
    * - ``dsn_rx_aligner``
      - 21,872
      - 5,833
@@ -302,9 +317,10 @@ on the way to the parity bits. The cycle timing of the unit is unchanged, so
 the transmit line is the same word for word. The worst path in the layout
 estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 
-Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME`` with
-``PNR_CORES=4`` (run by ``make pnr-units``), and the proof of the routed
-netlist from ``make equiv PNR_UNIT=NAME``:
+Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME``, and the
+proof of the routed netlist from ``make equiv PNR_UNIT=NAME``. The first seven
+units ran with ``PNR_CORES=4`` under ``make pnr-units``, the others one at a
+time with ``PNR_CORES=3``:
 
 .. list-table::
    :header-rows: 1
@@ -373,8 +389,42 @@ netlist from ``make equiv PNR_UNIT=NAME``:
      - 0
      - 0
      - proved
+   * - ``dsn_sc_encoder``
+     - routed, GDS
+     - 264,769
+     - +1,321 / +1,734
+     - +11 / +6
+     - 0
+     - 0
+     - proved
+   * - ``dsn_rx_rs_stage``
+     - routed, GDS
+     - 290,902
+     - +1,408 / +1,678
+     - +11 / +6
+     - 0
+     - 0
+     - proved
+   * - ``dsn_sc_arrival``
+     - routed, GDS
+     - 345,291
+     - +794 / +1,353
+     - +8 / +10
+     - 0
+     - 0
+     - proved
+   * - ``dsn_window_memory``
+     - global routing, stopped
+     - 442,758
+     - +83 (both corners)
+     - -1 (WC, one endpoint)
+     - not run
+     - not run
+     - not run
 
 Cells after layout count standard cells with tap cells and without fill.
+The arrival unit has 17,595 port bits, and at the usual 40% utilization its
+die edge has room for only 13,128 pins, so ``syn/config.mk`` places it at 20%.
 Every unit was laid out at the full size of the configuration, on the RTL of
 this release. With hold
 apart from setup and the inputs counted from the unit's own clock tree, hold
@@ -399,9 +449,22 @@ the slow corner, of ``make synth`` for the whole top and of
      - Path
      - Slack (ps)
      - Proposed RTL change
+   * - ``dsn_window_memory``
+     - ``u_rmw.head`` to ``u_rmw.gather_mask`` (whole top), and
+       ``arrival_ahead_i`` to ``u_rmw.used`` (alone)
+     - -18, -106
+     - The mask enable (``run[0]`` with the row compare ``same_row``) now also
+       loads the flip count of each mask, which the correction counters need
+       only when the mask is written, two cycles later. Accumulate that count
+       from a registered copy of ``run_pops`` and ``same_row`` one cycle
+       behind the mask, so that the enable drives the mask alone again, and
+       check that the count is complete when the mask is issued. The path of
+       the unit alone starts at the new early-arrival input, which at the top
+       comes straight from the aligner's ``s4_valid`` register, so there it
+       does not fail.
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
-     - -109
+     - -226 (-109 before the receive changes)
      - The unit's 1,031 ps input budget in front of the full ranks of an
        arriving group (pairwise lane compares and a popcount of up to 47
        bits) and the write into the 32 buffer entries. At the top ``resp_i``
@@ -521,10 +584,10 @@ does not reach. Its binary then passed at full length.
      - Whole top
      - 509 s and 4.7 GB with the run
      - 1,068 cycles
-     - Fails: ``rx_client_tvalid_o``, ``rx_client_tlast_o`` and
-       ``rx_client_tuser_o`` are unknown from cycle 313 to the end
-       (711 cycles). The other control outputs are known in every
-       checked cycle, and ID reads 0xD5EC0100.
+     - Failed before the aligner's fix: ``rx_client_tvalid_o``,
+       ``rx_client_tlast_o`` and ``rx_client_tuser_o`` were unknown from
+       cycle 313 to the end. Passes with the aligner's netlist after its
+       reset change (see below).
    * - Part ``misc``
      - Sixteen component decoders, transmit framer, RS encoder, deframer
        and aligner (364,957 cells)
@@ -562,25 +625,24 @@ does not reach. Its binary then passed at full length.
      - 55 cycles/s, 4.3 GB
      - Pass
 
-The reset check fails in the receive aligner. Its output word, ``valid``
-included, becomes unknown in cycle 294, when the aligner first confirms the
-frame, although every transmit line word looped back to it up to then is
-known. The deframer's outputs follow. The same testbench on the RTL
-(``make gate-reset-rtl``) keeps every control output known from the start of
-reset to the end, and the aligner's output word was known in every cycle
-from 290 to 330, where we printed it. So the unknown comes
-from the aligner's netlist, either from a register without reset whose value
-the synthesized gates pass on where the RTL's ``if`` hides it, or from gate
-logic that is more pessimistic about unknowns than the hardware. With the
-netlist's registers started at random values instead, and the macros still
-unknown,
-the check passed to cycle 368, so the unknown comes from a register without
-reset and not from a macro. The aligner's netlist also passed the top-level
-test from a random start (part ``misc``). The register and the gate that
-passes its unknown on have not been found, so the failure stands in the
-known issues. An earlier form of the check, with random words on the
-receive line that never gave a frame, passed on the whole netlist
-(268 cycles).
+The first reset check failed in the receive aligner. Its output word,
+``valid`` included, became unknown in cycle 294, when the aligner first
+confirmed the frame, and the deframer's outputs followed from cycle 313. The
+RTL under the same testbench (``make gate-reset-rtl``) stayed known, and the
+netlist started from random register values passed, so the unknown came
+from a register without reset. We traced it to the older of the aligner's
+two word registers. After reset the first valid word was searched together
+with the word before it, which is unknown, so the search state could take
+unknowns that the gates keep where the RTL's ``if`` hides them. In the hardware that first
+search could at worst find a false candidate, which the next frame would
+not confirm. The aligner's newer word register now has a reset, so the
+older word of the first pair after reset is a known word. With the aligner
+synthesized again from that change (``make synth-unit-dsn_rx_aligner``) and
+the glue and the other ten unit netlists of the run above, the reset check
+passes: every control output is known in every cycle from the end of reset
+to cycle 1,068, and ID reads 0xD5EC0100 (``make gate-reset``, 190 s,
+3.9 GB). The netlist of the present tree as a whole, whose other units have
+changed since, has not been simulated.
 
 The RTL run shows two more things from an unknown start. ``gate_holds_a`` of
 ``dsn_store_lane`` fails in every cycle, because it compares syndrome state
@@ -609,14 +671,21 @@ What was not run
 - The lite build was not synthesized again on this RTL.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- Layout was run only for the units that can be laid out before the
-  scheduler's timing fix: the registers, the error inserter, the component
-  decoder, the aligner, the deframer, the framer and the two RS stages. The
-  syndrome store, the scheduler, the window memory, the arrival unit and the
-  staircase encoder were not laid out on this RTL and these constraints. The
-  RS decoder stage (``dsn_rx_rs_stage``, 267,178 cells after synthesis) was
-  started last and stopped in synthesis, before its layout began, for lack
-  of time.
+- Layout was run for every unit but the syndrome store and the scheduler.
+  Alone, each of those two misses its input budget in synthesis, and neither
+  has a reduced size that both builds and meets timing (see Reduced sizes),
+  so neither was laid out and ``make pnr-units``, which lists them, fails.
+- The window memory was stopped after global routing for lack of time, so it
+  has no detailed routing, GDS or equivalence proof. Its figures in the
+  layout table are those of global routing, where the repair had added
+  9,230 hold buffers and one hold endpoint still missed by 1 ps at the slow
+  corner. Hold repair after the clock tree did not stall this time (520
+  buffers, none left violating). Alone it now misses 320 MHz in
+  synthesis by 106 ps (``make synth-unit-dsn_window_memory``, 377,485
+  cells) on paths from ``arrival_ahead_i`` to the ``used`` and ``filled``
+  registers of ``u_rmw``, which the repair after placement closed. At the
+  top that input comes from a register. The synthesis table above gives an
+  earlier netlist of the unit.
 - The store was not laid out at a reduced size. Selecting one needs a
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every
