@@ -103,8 +103,7 @@ runner fails on any other failure and on a listed test that passes.
 |---|---|
 | Last blocks before a line stop | `lof_half_decoded_window`: design and model agree word for word, but one word in the last blocks before the final line stop leaves with payload errors and no flag. Those blocks keep their protection although the stop leaves them fewer decode periods. This is data corruption, so the block is not fit for release. |
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but 1,929 words leave flagged unprotected after the lock, above the check's bound of eight frames of words, which was set before the settled-block protection rule. |
-| Cover points not reached | Two cover points have no hit (`dv/cover/known_gaps.txt`): a sequence still running at the next period start, which a passing run seems unable to reach because the scheduler's assertion `sequence_ends_a` fails first, and a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
-| Crossing updates on one store lane | `one_lane_clean`: three errors in every third row of one block, all in columns that are multiples of 16, queue about 510 crossing updates on one store lane. The scheduler's assertion `sequence_ends_a` stops the run 497 cycles after the period's first word entered the receive line, about T_SCHED. With assertions off the design counts one overrun and matches the model word for word. |
+| Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 18 ps in the window memory's flip combining, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`). Alone, the scheduler misses by 226 ps, the store by 200 ps and the window memory by 106 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The lite build was not synthesized on this RTL. |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
