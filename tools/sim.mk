@@ -20,7 +20,11 @@ tb-build-sim:
 		$(abspath $(TB_CPP) $(TB_MODEL_CPP))
 	$(MAKE) -C $(SIM_TB_DIR) -f Vdsn_fec.mk -j$(JOBS) $(if $(SIM_OBJCACHE),OBJCACHE=$(SIM_OBJCACHE)) Vdsn_fec
 
-# The CI set, with the known-issue list of the Verilator runs
+# The CI set, with the known-issue list of the Verilator runs. SIM_RUN_JOBS above 1 runs
+# one process per test, that many at once, the longest first, as TB_RUN_JOBS does.
+SIM_RUN_JOBS ?= 1
+
 test-top-sim: tb-build-sim
-	@$(call tb_timed,simulator run,($(SIM_TB_BIN) --ci $(TB_RUN_FLAGS) \
-		| tee $(SIM_TB_DIR)/ci.log; exit $${PIPESTATUS[0]}))
+	@$(call tb_timed,simulator run,($(if $(filter-out 1,$(SIM_RUN_JOBS)),$(PYTHON) dv/scripts/run_parallel.py \
+		--jobs $(SIM_RUN_JOBS) --logs $(SIM_TB_DIR)/runs --first "$(TB_RUN_FIRST)" $(SIM_TB_BIN),$(SIM_TB_BIN) --ci) \
+		$(TB_RUN_FLAGS) | tee $(SIM_TB_DIR)/ci.log; exit $${PIPESTATUS[0]}))
