@@ -93,7 +93,9 @@ tb_timed = start=$$(date +%s); $(2); status=$$?; \
 # TB_RUN_JOBS above 1 runs the CI set as one process per test, that many at once, the
 # longest first. Each test seeds its own bench from its name, so the results are the same.
 TB_RUN_JOBS  ?= 1
-TB_RUN_FIRST := post_fec_4.5e-3 lock_cold_staircase tx_multiframe align_offsets
+TB_RUN_FIRST := post_fec_4.5e-3 mode_switch_start mode_switch_middle mode_switch_last tx_mode_positions \
+	lock_cold_staircase lock_cold_rs tx_multiframe rs_8_errors loop_ber4.5e-3_gapped align_offsets \
+	lof_half_decoded_window loop_ber4.5e-3_full
 
 # A run starts with an empty coverage folder and leaves a stamp there once it has
 # printed its closing line, which make coverage takes as the data of the binary.
