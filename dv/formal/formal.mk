@@ -7,20 +7,21 @@ FORMAL_TIMEOUT   ?= 900
 SBY              ?= sby
 FORMAL_VERILATOR ?= $(or $(VERILATOR),verilator)
 
-# Proofs run by the formal target, each as UNIT.TASK of dv/formal/dsn_UNIT.sby
+# Proofs run by the formal target, each as UNIT.TASK of dv/formal/dsn_UNIT.sby. They
+# start in this order, the longest first, so that no long proof is left to run alone.
 FORMAL_PROOFS := \
-	reset_sync.stages_2 \
-	reset_sync.stages_3 \
-	bch_decoder.order_full \
-	bch_decoder.decode_formal \
-	tx_client_fifo.depth_8 \
+	window_departure.first_arrival \
 	store_queue.target_first \
-	syndrome_store.bounded_first \
-	window_rmw.small \
-	window_departure.latency_64 \
-	window_departure.latency_100 \
 	window_departure.latency_127 \
-	window_departure.first_arrival
+	tx_client_fifo.depth_8 \
+	syndrome_store.bounded_first \
+	window_departure.latency_64 \
+	bch_decoder.decode_formal \
+	window_departure.latency_100 \
+	bch_decoder.order_full \
+	window_rmw.small \
+	reset_sync.stages_2 \
+	reset_sync.stages_3
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
 # smaller depth and with other targets, the unbounded store proofs, and the departure proof
