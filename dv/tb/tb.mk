@@ -56,7 +56,7 @@ tb_list_sources = $(shell cat $(1) $$(sed -n 's/^-f //p' $(1)) 2>/dev/null | sed
 TB_RTL_SOURCES      = $(sort $(filter %.sv,$(call tb_list_sources,$(RTL_F))))
 TB_RTL_LITE_SOURCES = $(sort $(filter %.sv,$(call tb_list_sources,$(RTL_LITE_F))))
 
-.PHONY: test-top test-top-long test-top-full test-top-lite tb-build tb-selftest
+.PHONY: test-top test-top-long test-top-full test-top-lite tb-build tb-selftest tb-ci-full tb-ci-lite
 
 tb-build: $(TB_BIN) $(TB_LITE_BIN)
 
@@ -120,13 +120,23 @@ TB_SUM = /^[0-9]+ known issues failed as listed$$/ { known += $$1 } \
 	      print known + 0 " known issues failed as listed"; \
 	      print "top: " passed + 0 " passed, " failed + (closed != 2) " failed"; exit closed != 2 }
 
-# Builds one after the other, then both runs side by side
-test-top: tb-selftest
+# Both builds at once, and each run as soon as its own build is done. The full build is
+# verilated longest and its tests take longest, so the lite build and its runs take
+# TB_LITE_NICE to leave the processors to it.
+TB_LITE_NICE ?= 0
+
+tb-ci-full:
 	@$(call tb_timed,full build,$(MAKE) --no-print-directory $(TB_BIN))
-	@$(call tb_timed,lite build,$(MAKE) --no-print-directory $(TB_LITE_BIN))
+	@$(MAKE) --no-print-directory test-top-full
+
+tb-ci-lite:
+	@$(call tb_timed,lite build,nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory $(TB_LITE_BIN))
+	@nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory test-top-lite
+
+test-top: tb-selftest $(TB_COVER_DEPS)
 	@rm -f $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j2 -Otarget test-top-full test-top-lite; status=$$?; \
-	echo "both runs took $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -k -j2 -Otarget tb-ci-full tb-ci-lite; status=$$?; \
+	echo "builds and runs took $$(( $$(date +%s) - start )) s"; \
 	awk '$(TB_SUM)' $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log || status=1; exit $$status
 
 # Coverage data of the CI runs. A run whose binary is newer than its stamp is made
