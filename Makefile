@@ -44,7 +44,9 @@ TEST_TARGETS := test-model test-bch test-rs test-core test-top
 # Each suite runs even when an earlier one fails, and the last line sums them.
 # TEST_PARALLEL=1 starts every suite at once and prints their logs in order at the end.
 # The file that they all depend on is made first, so that no two suites write it.
-TEST_PARALLEL ?= 0
+# The top-level suite takes longest, so the others run TEST_UNIT_NICE lower beside it.
+TEST_PARALLEL  ?= 0
+TEST_UNIT_NICE ?= 0
 
 test:
 	@mkdir -p $(BUILD)/logs
@@ -52,7 +54,8 @@ test:
 	if [ "$(TEST_PARALLEL)" = 1 ]; then \
 	  $(MAKE) --no-print-directory $(BUILD)/cover/assertions.vlt > /dev/null || exit 1; \
 	  for suite in $(TEST_TARGETS); do \
-	    { $(MAKE) --no-print-directory $$suite > $(BUILD)/logs/$$suite.log 2>&1; \
+	    priority=$(TEST_UNIT_NICE); [ $$suite = test-top ] && priority=0; \
+	    { nice -n $$priority $(MAKE) --no-print-directory $$suite > $(BUILD)/logs/$$suite.log 2>&1; \
 	      echo $$? > $(BUILD)/logs/$$suite.status; } & \
 	  done; \
 	  wait; \
