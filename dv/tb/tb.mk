@@ -92,7 +92,9 @@ tb_timed = start=$$(date +%s); $(2); status=$$?; \
 
 # TB_RUN_JOBS above 1 runs the CI set as one process per test, that many at once, the
 # longest first. Each test seeds its own bench from its name, so the results are the same.
-TB_RUN_JOBS  ?= 1
+# TB_LITE_RUN_JOBS sets the number for the lite build, whose set takes less than half as long.
+TB_RUN_JOBS      ?= 1
+TB_LITE_RUN_JOBS ?= $(TB_RUN_JOBS)
 TB_RUN_FIRST := post_fec_4.5e-3 mode_switch_start mode_switch_middle mode_switch_last tx_mode_positions \
 	lock_cold_staircase lock_cold_rs tx_multiframe rs_8_errors loop_ber4.5e-3_gapped align_offsets \
 	lof_half_decoded_window loop_ber4.5e-3_full
@@ -100,7 +102,7 @@ TB_RUN_FIRST := post_fec_4.5e-3 mode_switch_start mode_switch_middle mode_switch
 # A run starts with an empty coverage folder and leaves a stamp there once it has
 # printed its closing line, which make coverage takes as the data of the binary.
 tb_ci_run = rm -rf $(1)/coverage; mkdir -p $(1)/coverage; start=$$(date +%s); \
-	$(if $(filter-out 1,$(TB_RUN_JOBS)),$(PYTHON) dv/scripts/run_parallel.py --jobs $(TB_RUN_JOBS) \
+	$(if $(filter-out 1,$(4)),$(PYTHON) dv/scripts/run_parallel.py --jobs $(4) \
 	  --logs $(1)/runs --first "$(TB_RUN_FIRST)" $(3),$(3) --ci) \
 	  $(TB_RUN_FLAGS) --scale $(TB_SCALE) $(call TB_COVERAGE_RUN,$(1)) | tee $(1)/ci.log; \
 	status=$${PIPESTATUS[0]}; echo "$(2) took $$(( $$(date +%s) - start )) s"; \
@@ -108,10 +110,10 @@ tb_ci_run = rm -rf $(1)/coverage; mkdir -p $(1)/coverage; start=$$(date +%s); \
 	exit $$status
 
 test-top-full: $(TB_BIN)
-	@$(call tb_ci_run,$(TB_BUILD),full run,$(TB_BIN))
+	@$(call tb_ci_run,$(TB_BUILD),full run,$(TB_BIN),$(TB_RUN_JOBS))
 
 test-top-lite: $(TB_LITE_BIN)
-	@$(call tb_ci_run,$(TB_LITE_BUILD),lite run,$(TB_LITE_BIN))
+	@$(call tb_ci_run,$(TB_LITE_BUILD),lite run,$(TB_LITE_BIN),$(TB_LITE_RUN_JOBS))
 
 # One closing line for both builds, which the test summary reads
 TB_SUM = /^[0-9]+ known issues failed as listed$$/ { known += $$1 } \
