@@ -35,12 +35,14 @@ CORE_TB_CPP := $(CORE_UNIT_DIR)/core_tb.cpp $(CORE_MODEL_CPP)
 CORE_TB_DEPS := $(CORE_TB_CPP) $(CORE_UNIT_DIR)/core_store_access.h dv/model/dsn_model.h \
 	$(CORE_UNIT_DIR)/unit.mk
 
+# The bench runs for a few minutes, while gcc at -O2 took over 20 minutes of a CI run on
+# the generated code, so that code is compiled at -O1 and its start-up part at -O0.
 CORE_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert $(COVER_FLAGS) \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
-	-CFLAGS -O2 -CFLAGS -std=c++17 \
+	-CFLAGS -std=c++17 \
 	-CFLAGS -I$(abspath $(CORE_UNIT_DIR)) -CFLAGS -I$(abspath dv/model) \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 CORE_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+5
 
