@@ -31,17 +31,21 @@ TB_VERILATOR_FLAGS := --cc --exe --assert \
 	--top-module dsn_fec -o Vdsn_fec \
 	-CFLAGS "-std=c++17 $(TB_INCLUDES)"
 
-TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+TB_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 ifeq ($(TB_COVERAGE),1)
 # Code that runs once at start-up is compiled without optimization, because gcc takes
 # many minutes over the coverage tables at -O1. The testbench sources take OPT_FAST.
-TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+TB_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 TB_VERILATOR_FLAGS += $(COVER_FLAGS)
 TB_COVER_SV := $(COVER_SV)
 TB_COVER_DEPS := $(COVER_SV) $(COVER_VLT)
 TB_COVERAGE_RUN = --coverage-dir $(abspath $(1))/coverage
 endif
+
+# Compile jobs of the lite build. Both builds compile at once in make test, so CI gives
+# the lite build fewer jobs to keep the compilers within the machine's memory.
+TB_LITE_JOBS ?= $(JOBS)
 
 TB_KNOWN     := $(TB_DIR)/known_issues.txt
 TB_RUN_FLAGS := --seed $(TB_SEED) --known $(TB_KNOWN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
@@ -73,10 +77,10 @@ $(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES) $(TB_VLT) $(T
 		$(TB_VLT) -f $(RTL_LITE_F) $(TB_COVER_SV) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
 $(TB_BIN): $(TB_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk -j$(JOBS) $(TB_MAKE_FLAGS) Vdsn_fec
 
 $(TB_LITE_BIN): $(TB_LITE_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk -j$(TB_LITE_JOBS) $(TB_MAKE_FLAGS) Vdsn_fec
 
 # Checks of the checkers against the model, no design needed
 $(TB_SELFTEST): $(TB_DIR)/tb_selftest.cpp $(TB_CHECK_CPP) $(TB_MODEL_CPP) $(wildcard $(TB_DIR)/*.h) dv/model/dsn_model.h
