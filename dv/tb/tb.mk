@@ -31,17 +31,21 @@ TB_VERILATOR_FLAGS := --cc --exe --assert \
 	--top-module dsn_fec -o Vdsn_fec \
 	-CFLAGS "-std=c++17 $(TB_INCLUDES)"
 
-TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+TB_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 ifeq ($(TB_COVERAGE),1)
 # Code that runs once at start-up is compiled without optimization, because gcc takes
 # many minutes over the coverage tables at -O1. The testbench sources take OPT_FAST.
-TB_MAKE_FLAGS := -j$(JOBS) OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+TB_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 TB_VERILATOR_FLAGS += $(COVER_FLAGS)
 TB_COVER_SV := $(COVER_SV)
 TB_COVER_DEPS := $(COVER_SV) $(COVER_VLT)
 TB_COVERAGE_RUN = --coverage-dir $(abspath $(1))/coverage
 endif
+
+# Compile jobs of the lite build. Both builds compile at once in make test, so CI gives
+# the lite build fewer jobs to keep the compilers within the machine's memory.
+TB_LITE_JOBS ?= $(JOBS)
 
 TB_KNOWN     := $(TB_DIR)/known_issues.txt
 TB_RUN_FLAGS := --seed $(TB_SEED) --known $(TB_KNOWN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
@@ -56,7 +60,7 @@ tb_list_sources = $(shell cat $(1) $$(sed -n 's/^-f //p' $(1)) 2>/dev/null | sed
 TB_RTL_SOURCES      = $(sort $(filter %.sv,$(call tb_list_sources,$(RTL_F))))
 TB_RTL_LITE_SOURCES = $(sort $(filter %.sv,$(call tb_list_sources,$(RTL_LITE_F))))
 
-.PHONY: test-top test-top-long test-top-full test-top-lite tb-build tb-selftest
+.PHONY: test-top test-top-long test-top-full test-top-lite tb-build tb-selftest tb-ci-full tb-ci-lite
 
 tb-build: $(TB_BIN) $(TB_LITE_BIN)
 
@@ -73,10 +77,10 @@ $(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES) $(TB_VLT) $(T
 		$(TB_VLT) -f $(RTL_LITE_F) $(TB_COVER_SV) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
 $(TB_BIN): $(TB_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk -j$(JOBS) $(TB_MAKE_FLAGS) Vdsn_fec
 
 $(TB_LITE_BIN): $(TB_LITE_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk -j$(TB_LITE_JOBS) $(TB_MAKE_FLAGS) Vdsn_fec
 
 # Checks of the checkers against the model, no design needed
 $(TB_SELFTEST): $(TB_DIR)/tb_selftest.cpp $(TB_CHECK_CPP) $(TB_MODEL_CPP) $(wildcard $(TB_DIR)/*.h) dv/model/dsn_model.h
@@ -92,13 +96,17 @@ tb_timed = start=$$(date +%s); $(2); status=$$?; \
 
 # TB_RUN_JOBS above 1 runs the CI set as one process per test, that many at once, the
 # longest first. Each test seeds its own bench from its name, so the results are the same.
-TB_RUN_JOBS  ?= 1
-TB_RUN_FIRST := post_fec_4.5e-3 lock_cold_staircase tx_multiframe align_offsets
+# TB_LITE_RUN_JOBS sets the number for the lite build, whose set takes less than half as long.
+TB_RUN_JOBS      ?= 1
+TB_LITE_RUN_JOBS ?= $(TB_RUN_JOBS)
+TB_RUN_FIRST := post_fec_4.5e-3 mode_switch_start mode_switch_middle mode_switch_last tx_mode_positions \
+	lock_cold_staircase lock_cold_rs tx_multiframe rs_8_errors loop_ber4.5e-3_gapped align_offsets \
+	lof_half_decoded_window loop_ber4.5e-3_full
 
 # A run starts with an empty coverage folder and leaves a stamp there once it has
 # printed its closing line, which make coverage takes as the data of the binary.
 tb_ci_run = rm -rf $(1)/coverage; mkdir -p $(1)/coverage; start=$$(date +%s); \
-	$(if $(filter-out 1,$(TB_RUN_JOBS)),$(PYTHON) dv/scripts/run_parallel.py --jobs $(TB_RUN_JOBS) \
+	$(if $(filter-out 1,$(4)),$(PYTHON) dv/scripts/run_parallel.py --jobs $(4) \
 	  --logs $(1)/runs --first "$(TB_RUN_FIRST)" $(3),$(3) --ci) \
 	  $(TB_RUN_FLAGS) --scale $(TB_SCALE) $(call TB_COVERAGE_RUN,$(1)) | tee $(1)/ci.log; \
 	status=$${PIPESTATUS[0]}; echo "$(2) took $$(( $$(date +%s) - start )) s"; \
@@ -106,10 +114,10 @@ tb_ci_run = rm -rf $(1)/coverage; mkdir -p $(1)/coverage; start=$$(date +%s); \
 	exit $$status
 
 test-top-full: $(TB_BIN)
-	@$(call tb_ci_run,$(TB_BUILD),full run,$(TB_BIN))
+	@$(call tb_ci_run,$(TB_BUILD),full run,$(TB_BIN),$(TB_RUN_JOBS))
 
 test-top-lite: $(TB_LITE_BIN)
-	@$(call tb_ci_run,$(TB_LITE_BUILD),lite run,$(TB_LITE_BIN))
+	@$(call tb_ci_run,$(TB_LITE_BUILD),lite run,$(TB_LITE_BIN),$(TB_LITE_RUN_JOBS))
 
 # One closing line for both builds, which the test summary reads
 TB_SUM = /^[0-9]+ known issues failed as listed$$/ { known += $$1 } \
@@ -118,13 +126,23 @@ TB_SUM = /^[0-9]+ known issues failed as listed$$/ { known += $$1 } \
 	      print known + 0 " known issues failed as listed"; \
 	      print "top: " passed + 0 " passed, " failed + (closed != 2) " failed"; exit closed != 2 }
 
-# Builds one after the other, then both runs side by side
-test-top: tb-selftest
+# Both builds at once, and each run as soon as its own build is done. The full build is
+# verilated longest and its tests take longest, so the lite build and its runs take
+# TB_LITE_NICE to leave the processors to it.
+TB_LITE_NICE ?= 0
+
+tb-ci-full:
 	@$(call tb_timed,full build,$(MAKE) --no-print-directory $(TB_BIN))
-	@$(call tb_timed,lite build,$(MAKE) --no-print-directory $(TB_LITE_BIN))
+	@$(MAKE) --no-print-directory test-top-full
+
+tb-ci-lite:
+	@$(call tb_timed,lite build,nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory $(TB_LITE_BIN))
+	@nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory test-top-lite
+
+test-top: tb-selftest $(TB_COVER_DEPS)
 	@rm -f $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j2 -Otarget test-top-full test-top-lite; status=$$?; \
-	echo "both runs took $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -k -j2 -Otarget tb-ci-full tb-ci-lite; status=$$?; \
+	echo "builds and runs took $$(( $$(date +%s) - start )) s"; \
 	awk '$(TB_SUM)' $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log || status=1; exit $$status
 
 # Coverage data of the CI runs. A run whose binary is newer than its stamp is made
