@@ -139,9 +139,21 @@ tb-ci-lite:
 	@$(call tb_timed,lite build,nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory $(TB_LITE_BIN))
 	@nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory test-top-lite
 
+# TB_BUILDS_AT_ONCE=0 builds one after the other, then runs both side by side, which
+# keeps the compilers' peak memory to one build.
+TB_BUILDS_AT_ONCE ?= 1
+
 test-top: tb-selftest $(TB_COVER_DEPS)
 	@rm -f $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j2 -Otarget tb-ci-full tb-ci-lite; status=$$?; \
+	if [ "$(TB_BUILDS_AT_ONCE)" = 1 ]; then \
+	  $(MAKE) --no-print-directory -k -j2 -Otarget tb-ci-full tb-ci-lite; status=$$?; \
+	else \
+	  built=$$(date +%s); $(MAKE) --no-print-directory $(TB_BIN); \
+	  echo "full build took $$(( $$(date +%s) - built )) s"; \
+	  built=$$(date +%s); $(MAKE) --no-print-directory $(TB_LITE_BIN); \
+	  echo "lite build took $$(( $$(date +%s) - built )) s"; \
+	  $(MAKE) --no-print-directory -k -j2 -Otarget test-top-full test-top-lite; status=$$?; \
+	fi; \
 	echo "builds and runs took $$(( $$(date +%s) - start )) s"; \
 	awk '$(TB_SUM)' $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log || status=1; exit $$status
 

@@ -108,7 +108,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top misses 320 MHz by 18 ps in the window memory's flip combining, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`). Alone, the scheduler misses by 226 ps, the store by 200 ps and the window memory by 106 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The lite build was not synthesized on this RTL. |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | `.ci/run` took 3,668 s on a clean clone of the previous release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s. Other work shared the machine. Its steps used about 27,500 s of processor time, so no order of them can end such a run on eight cores in under about 57 minutes. Since then every step starts at once, and lint, the proofs, the mutants and the unit benches run at a lower priority than the top-level suite. Both testbench builds are made at once, and each build's tests start, longest first, as soon as it is built (five and three at a time). The proofs start longest first, four at a time. The decode-core bench is compiled at -O1, with its start-up code at -O0, which took about half the compile time of -O2 on the files timed. `.ci/run` has not been run on this tree, because the machine's load stayed near 30 throughout. |
+| CI time | `.ci/run` took 3,668 s on a clean clone of the previous release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s. Other work shared the machine. Its steps used about 27,500 s of processor time, so no order of them can end such a run on eight cores in under about 57 minutes. Since then the proofs and the mutants run at a lower priority, the top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0), which took about half the compile time of -O2 on the files timed. Lint still runs before the tests and the two testbenches are still built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
 | Gate-level netlist of this tree | `make gate-sim` ran on the earlier full netlist (before the receive, router and departure changes of this release), with only the aligner taken again from this RTL for the reset check. The assembled netlist of this tree has not been simulated. |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The netlist was synthesized before the last change to the scheduler's slot eviction. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
