@@ -161,7 +161,8 @@ void Bench::tick() {
   }
 
   rx_valid = top_->rx_client_tvalid_o;
-  if (!rx_valid && (top_->rx_client_tlast_o || top_->rx_client_tuser_o))
+  // Registers start at random values and take their reset at the first edge
+  if (cycle_ > 0 && !rx_valid && (top_->rx_client_tlast_o || top_->rx_client_tuser_o))
     throw Abort{"rx_client_tlast_o or rx_client_tuser_o high while rx_client_tvalid_o is low"};
   if (rx_valid) {
     ClientOut out;
