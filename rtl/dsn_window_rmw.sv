@@ -73,7 +73,6 @@ module dsn_window_rmw #(
   logic   [   PTR_W:0] filled;
   logic   [   PTR_W:0] sc_used;
   logic   [   PTR_W:0] pops;
-  logic   [   PTR_W:0] sc_pops;
   entry_t [  POPS-1:0] front;
   logic   [  POPS-1:0] front_valid;
   logic   [   PTR_W:0] pushes;
@@ -153,41 +152,28 @@ module dsn_window_rmw #(
     end
   end
 
-  // Room and idle count a flip from the intake register on, the pops only once it is written
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head    <= '0;
-      tail    <= '0;
-      used    <= '0;
-      filled  <= '0;
-      sc_used <= '0;
-    end else begin
-      tail    <= tail + PTR_W'(stage_count);
-      head    <= head + PTR_W'(pops);
-      used    <= used + pushes - pops;
-      filled  <= filled + stage_count - pops;
-      sc_used <= sc_used + (push_sc_i ? pushes : '0) - sc_pops;
-    end
-  end
-
   // Combining
-  logic               gather_valid;
-  logic               gather_sc;
-  logic [  ROW_W-1:0] gather_row;
-  logic [  WIDTH-1:0] gather_mask;
-  logic               queue_ready;
-  logic               same_row;
-  logic               issue;
-  logic               take;
-  logic [   POPS-1:0] run_next;
-  logic [   POPS-1:0] run;
-  logic [    PTR_W:0] run_pops;
-  logic [    PTR_W:0] run_sc_pops;
-  logic [  WIDTH-1:0] run_mask;
-
-  // Flips taken into the mask, cancelled pairs included
-  logic [FLIPS_W-1:0] gather_flips;
-  logic [FLIPS_W-1:0] flight_flips;
+  logic             gather_valid;
+  logic             gather_sc;
+  logic [ROW_W-1:0] gather_row;
+  logic [WIDTH-1:0] gather_mask;
+  logic             gather_load;
+  logic             queue_ready;
+  logic             same_row;
+  logic             issue_ready;
+  logic             issue;
+  logic             take_busy;
+  logic             take_free;
+  logic             take;
+  logic [ POPS-1:0] run_next;
+  logic [ POPS-1:0] run;
+  logic [  PTR_W:0] run_pops;
+  logic [  PTR_W:0] run_sc_pops;
+  logic [WIDTH-1:0] run_mask;
+  logic [  PTR_W:0] pops_busy;
+  logic [  PTR_W:0] pops_free;
+  logic [  PTR_W:0] sc_pops_busy;
+  logic [  PTR_W:0] sc_pops_free;
 
   assign queue_ready = filled != '0;
   assign same_row = gather_valid && queue_ready && front[0].row == gather_row;
@@ -200,13 +186,16 @@ module dsn_window_rmw #(
   logic       [WIDTH-1:0] hold;
   logic       [WIDTH-1:0] modified;
 
-  assign issue = state == RMW_IDLE && gather_valid && !same_row && free_i;
+  assign issue_ready = state == RMW_IDLE && gather_valid && !same_row;
+  assign issue = issue_ready && free_i;
   assign modified = rdata_i ^ flight_mask;
 
   // The head run is always matched against the front row. When the gather holds a row and
   // the front matches it the two rows agree, and when they differ the run is taken only on
-  // an issue. The late free_i therefore only enables the gather update.
-  assign take = !gather_valid || same_row || issue;
+  // an issue.
+  assign take_busy = !gather_valid || same_row;
+  assign take_free = take_busy || issue_ready;
+  assign take = free_i ? take_free : take_busy;
 
   always_comb begin
     logic open;
@@ -223,9 +212,32 @@ module dsn_window_rmw #(
     end
   end
 
-  assign run     = take ? run_next : '0;
-  assign pops    = take ? run_pops : '0;
-  assign sc_pops = take ? run_sc_pops : '0;
+  assign run          = take ? run_next : '0;
+  assign pops_busy    = take_busy ? run_pops : '0;
+  assign pops_free    = take_free ? run_pops : '0;
+  assign sc_pops_busy = take_busy ? run_sc_pops : '0;
+  assign sc_pops_free = take_free ? run_sc_pops : '0;
+  assign pops         = free_i ? pops_free : pops_busy;
+
+  // Room and idle count a flip from the intake register on, the pops only once it is
+  // written. The free signal of the macro comes late from the arrival and departure of
+  // the window, so each count is formed for both of its values and free_i only picks one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head    <= '0;
+      tail    <= '0;
+      used    <= '0;
+      filled  <= '0;
+      sc_used <= '0;
+    end else begin
+      tail <= tail + PTR_W'(stage_count);
+      head <= free_i ? head + PTR_W'(pops_free) : head + PTR_W'(pops_busy);
+      used <= free_i ? used + pushes - pops_free : used + pushes - pops_busy;
+      filled <= free_i ? filled + stage_count - pops_free : filled + stage_count - pops_busy;
+      sc_used <= free_i ? sc_used + (push_sc_i ? pushes : '0) - sc_pops_free
+          : sc_used + (push_sc_i ? pushes : '0) - sc_pops_busy;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,12 +253,43 @@ module dsn_window_rmw #(
     end
   end
 
+  // The row compare and the free signal are the last selects of the mask. A mask loaded
+  // from an empty queue is zero and is never used, because the gather is then not valid.
+  assign gather_load = !gather_valid || (state == RMW_IDLE && free_i);
+
   always_ff @(posedge clk) begin
-    if (run[0]) begin
-      gather_mask  <= (same_row ? gather_mask : '0) ^ run_mask;
-      gather_flips <= (same_row ? gather_flips : '0) + FLIPS_W'(run_pops);
+    if (same_row) begin
+      gather_mask <= gather_mask ^ run_mask;
+    end else if (gather_load) begin
+      gather_mask <= run_mask;
     end
   end
+
+  // Flips taken into each mask, cancelled pairs included. The count is kept one cycle
+  // behind the mask to keep it off the row compare, and gather_flips adds the last step.
+  logic               flips_step;
+  logic               flips_keep;
+  logic [    PTR_W:0] flips_added;
+  logic [FLIPS_W-1:0] flips_sum;
+  logic [FLIPS_W-1:0] gather_flips;
+  logic [FLIPS_W-1:0] flight_flips;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flips_step <= 1'b0;
+    end else begin
+      flips_step <= run[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flips_keep  <= same_row;
+    flips_added <= run_pops;
+    flips_sum   <= gather_flips;
+  end
+
+  assign gather_flips = flips_step ? (flips_keep ? flips_sum : '0) + FLIPS_W'(flips_added)
+      : flips_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,10 +299,10 @@ module dsn_window_rmw #(
     end else begin
       case (state)
         RMW_IDLE: begin
+          flight_row <= gather_row;
+          flight_sc  <= gather_sc;
           if (issue) begin
-            state      <= RMW_READ;
-            flight_row <= gather_row;
-            flight_sc  <= gather_sc;
+            state <= RMW_READ;
           end
         end
         RMW_READ: begin
@@ -275,8 +318,10 @@ module dsn_window_rmw #(
     end
   end
 
+  // The flight registers follow the gather until the issue, so that the late issue
+  // enables none of them
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (state == RMW_IDLE && gather_valid) begin
       flight_mask  <= gather_mask;
       flight_flips <= gather_flips;
     end
@@ -419,6 +464,18 @@ module dsn_window_rmw #(
   a_flips_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       run[0] |-> 32'(same_row ? gather_flips : '0) + 32'(run_pops) < 2 ** FLIPS_W);
+
+  // The delayed count holds every flip of the mask when the mask is issued
+  logic [31:0] mask_flips;
+
+  always_ff @(posedge clk) begin
+    if (run[0]) begin
+      mask_flips <= (same_row ? mask_flips : '0) + 32'(run_pops);
+    end
+  end
+
+  a_flips_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> 32'(gather_flips) == mask_flips);
 
   a_cancelled_pairs :
   assert property (@(posedge clk) disable iff (!rst_n)
