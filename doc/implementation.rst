@@ -247,12 +247,12 @@ whole-top figures above assemble:
      - +247
      - not read
    * - ``dsn_window_memory``
-     - 377,485
-     - 59,658
-     - 109,725
-     - -106
-     - +237
-     - not read
+     - 378,529
+     - 59,758
+     - 109,544
+     - +295
+     - +487
+     - +85
    * - ``dsn_rx_aligner``
      - 21,872
      - 5,833
@@ -449,19 +449,6 @@ the slow corner, of ``make synth`` for the whole top and of
      - Path
      - Slack (ps)
      - Proposed RTL change
-   * - ``dsn_window_memory``
-     - ``u_rmw.head`` to ``u_rmw.gather_mask`` (whole top), and
-       ``arrival_ahead_i`` to ``u_rmw.used`` (alone)
-     - -18, -106
-     - The mask enable (``run[0]`` with the row compare ``same_row``) now also
-       loads the flip count of each mask, which the correction counters need
-       only when the mask is written, two cycles later. Accumulate that count
-       from a registered copy of ``run_pops`` and ``same_row`` one cycle
-       behind the mask, so that the enable drives the mask alone again, and
-       check that the count is complete when the mask is issued. The path of
-       the unit alone starts at the new early-arrival input, which at the top
-       comes straight from the aligner's ``s4_valid`` register, so there it
-       does not fail.
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
      - -226 (-109 before the receive changes)
@@ -513,6 +500,26 @@ The window memory's path from ``u_flip_in.pending`` to the flip queues, which
 missed by 284 ps, was closed by an intake register in front of each macro's
 queue and a queue held as columns, and the arrival-row path of the syndrome
 store by registering the routed rows.
+
+Two later paths of the window memory run through the flip combining
+(``dsn_window_rmw``). The first ran from the queue head through the front-row
+compare ``same_row`` into the enable of ``gather_mask`` and missed by 18 ps
+in the whole top. The second ran from ``arrival_ahead_i`` through the
+macro's free signal into ``used`` and ``filled`` and missed by 106 ps in the
+unit alone. The free signal comes late from the departure decode, so every
+queue count is now formed for both of its values and the free signal only
+picks one at the register. The mask takes the row compare and the free
+signal as its last two selects, and the flight registers follow the gather
+while the access is idle, so the issue enables none of them. The count of
+flips in each mask is kept one cycle behind the mask, from registered copies
+of ``run_pops`` and ``same_row``, and the last step is added when the count
+is read. An assertion compares it at every issue with a count kept in step
+with the mask. The changes leave the cycle timing of the unit's ports as it
+was. Alone the unit then meets with +295 ps
+(``make synth-unit-dsn_window_memory``, 378,529 cells), and register to
+register with +487 ps where it had +237 ps. The whole-top figures above are
+of the RTL before this change, and ``make synth`` has not been run on it
+yet.
 
 Gate-level simulation
 ---------------------
