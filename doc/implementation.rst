@@ -414,12 +414,12 @@ time with ``PNR_CORES=3``:
      - 0
      - proved
    * - ``dsn_window_memory``
-     - global routing, stopped
-     - 442,758
-     - +83 (both corners)
-     - -1 (WC, one endpoint)
-     - not run
-     - not run
+     - detailed placement, stopped
+     - not reached
+     - +130 (WC, detailed placement)
+     - +4 (worst, BC, ideal clock)
+     - not reached
+     - not reached
      - not run
 
 Cells after layout count standard cells with tap cells and without fill.
@@ -682,17 +682,17 @@ What was not run
   Alone, each of those two misses its input budget in synthesis, and neither
   has a reduced size that both builds and meets timing (see Reduced sizes),
   so neither was laid out and ``make pnr-units``, which lists them, fails.
-- The window memory was stopped after global routing for lack of time, so it
-  has no detailed routing, GDS or equivalence proof. Its figures in the
-  layout table are those of global routing, where the repair had added
-  9,230 hold buffers and one hold endpoint still missed by 1 ps at the slow
-  corner. Hold repair after the clock tree did not stall this time (520
-  buffers, none left violating). Alone it now misses 320 MHz in
-  synthesis by 106 ps (``make synth-unit-dsn_window_memory``, 377,485
-  cells) on paths from ``arrival_ahead_i`` to the ``used`` and ``filled``
-  registers of ``u_rmw``, which the repair after placement closed. At the
-  top that input comes from a register. The synthesis table above gives an
-  earlier netlist of the unit.
+- The window memory was laid out again on the RTL that meets alone in
+  synthesis, and was stopped after detailed placement for lack of time. It
+  therefore has no clock tree, routing, GDS or equivalence proof on this
+  RTL. After detailed placement its worst setup slack was +130 ps at the
+  slow corner (``arrival_ahead_i`` to ``u_rmw.used``) and its worst hold
+  slack +4 ps at the fast corner, with ideal clocks and no hold repair yet
+  (``make pnr-only PNR_UNIT=dsn_window_memory`` on the netlist of
+  ``make synth-unit-dsn_window_memory``, report of detailed placement).
+  An earlier layout, on the RTL before the change to the flip combining,
+  reached global routing with setup +83 ps at both corners and one hold
+  endpoint 1 ps short at the slow corner.
 - The store was not laid out at a reduced size. Selecting one needs a
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every
