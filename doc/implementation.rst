@@ -414,10 +414,10 @@ time with ``PNR_CORES=3``:
      - 0
      - proved
    * - ``dsn_window_memory``
-     - detailed placement, stopped
+     - clock tree, stopped in global routing
      - not reached
-     - +130 (WC, detailed placement)
-     - +4 (worst, BC, ideal clock)
+     - +122 (WC, after the clock tree)
+     - +8 (BC, after the clock tree)
      - not reached
      - not reached
      - not run
@@ -683,16 +683,16 @@ What was not run
   has a reduced size that both builds and meets timing (see Reduced sizes),
   so neither was laid out and ``make pnr-units``, which lists them, fails.
 - The window memory was laid out again on the RTL that meets alone in
-  synthesis, and was stopped after detailed placement for lack of time. It
-  therefore has no clock tree, routing, GDS or equivalence proof on this
-  RTL. After detailed placement its worst setup slack was +130 ps at the
-  slow corner (``arrival_ahead_i`` to ``u_rmw.used``) and its worst hold
-  slack +4 ps at the fast corner, with ideal clocks and no hold repair yet
-  (``make pnr-only PNR_UNIT=dsn_window_memory`` on the netlist of
-  ``make synth-unit-dsn_window_memory``, report of detailed placement).
-  An earlier layout, on the RTL before the change to the flip combining,
-  reached global routing with setup +83 ps at both corners and one hold
-  endpoint 1 ps short at the slow corner.
+  synthesis, and was stopped in global routing for lack of time. It
+  therefore has no detailed routing, GDS or equivalence proof on this RTL.
+  After the clock tree its worst setup slack was +122 ps at the slow corner
+  (``arrival_ahead_i`` to ``u_rmw.used``) and its worst hold slack +8 ps at
+  the fast corner, after the repair had added 272 hold buffers, with no hold
+  violation left at either corner (``make pnr-only PNR_UNIT=dsn_window_memory``
+  on the netlist of ``make synth-unit-dsn_window_memory``, report of the
+  clock tree stage). An earlier layout, on the RTL before the change to the
+  flip combining, reached global routing with setup +83 ps at both corners
+  and one hold endpoint 1 ps short at the slow corner.
 - The store was not laid out at a reduced size. Selecting one needs a
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every

@@ -86,7 +86,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check passes: every control output known from reset to cycle 1,068 with the line looped back, on the earlier full netlist with the aligner synthesized again after the reset of its newer word register; `loop_ber0_full` passes in each of seven builds that together take every unit netlist of the earlier netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed by 18 ps: worst slack -18 ps, total -480 ps, all 115 failing endpoints in the window memory's flip combining (`u_rmw.gather_mask`) after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,470 cells, 418,297 registers, 472,261 µm² for the full build | `make synth` |
-| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` laid out again on its changed RTL and stopped after detailed placement for lack of time (setup +130 ps there, before the clock tree); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` laid out again on its changed RTL and stopped in global routing for lack of time (after the clock tree setup +122 ps and hold +8 ps, no negative slack at either corner); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
@@ -108,7 +108,7 @@ runner fails on any other failure and on a listed test that passes.
 | Mutant m34 | m21 left the table because its line in the departure unit is gone, and m34 was drawn in its place. It changes a line of the RS decoder's bypass branch, which no build elaborates, because the top instantiates the decoder only when the RS codec is built. No test can see it, both waivers are taken and no equivalence proof has finished, so it stays a known survivor. An eqy proof at `dsn_rs_decoder` with the configuration of the builds was tried and did not finish its partition step in 1,200 s. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top misses 320 MHz by 18 ps in the window memory's flip combining, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`). Alone, the scheduler misses by 226 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The window memory's flip combining has since been changed to take the row compare and the macro's free signal at the last selects, and the unit now meets alone with +295 ps (`make synth-unit-dsn_window_memory`). The whole top has not been synthesized again on that change. The lite build was not synthesized on this RTL. |
-| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped after detailed placement for lack of time, so it has no clock tree, routing, hold figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
+| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | `.ci/run` took 3,668 s on a clean clone of this release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s from the tests' data. Other work shared the machine during that run. In that run the top-level suite failed only on three listed tests that now pass on both builds (`post_fec_4.5e-3`, `lock_cold_staircase`, `early_departure_edge_3841`), which have since come off the list; it was not run again. |
 | Gate-level netlist of this tree | `make gate-sim` ran on the earlier full netlist (before the receive, router and departure changes of this release), with only the aligner taken again from this RTL for the reset check. The assembled netlist of this tree has not been simulated. |
