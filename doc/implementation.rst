@@ -690,7 +690,9 @@ What was not run
   the fast corner, after the repair had added 272 hold buffers, with no hold
   violation left at either corner (``make pnr-only PNR_UNIT=dsn_window_memory``
   on the netlist of ``make synth-unit-dsn_window_memory``, report of the
-  clock tree stage). An earlier layout, on the RTL before the change to the
+  clock tree stage). When it was stopped, global routing was routing every
+  net anew after its repair had left an overflow of 31,686 tracks, so it is
+  not known whether this layout routes. An earlier layout, on the RTL before the change to the
   flip combining, reached global routing with setup +83 ps at both corners
   and one hold endpoint 1 ps short at the slow corner.
 - The store was not laid out at a reduced size. Selecting one needs a
