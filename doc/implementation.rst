@@ -247,12 +247,12 @@ whole-top figures above assemble:
      - +247
      - not read
    * - ``dsn_window_memory``
-     - 377,485
-     - 59,658
-     - 109,725
-     - -106
-     - +237
-     - not read
+     - 378,529
+     - 59,758
+     - 109,544
+     - +295
+     - +487
+     - +85
    * - ``dsn_rx_aligner``
      - 21,872
      - 5,833
@@ -414,12 +414,12 @@ time with ``PNR_CORES=3``:
      - 0
      - proved
    * - ``dsn_window_memory``
-     - global routing, stopped
-     - 442,758
-     - +83 (both corners)
-     - -1 (WC, one endpoint)
-     - not run
-     - not run
+     - clock tree, stopped in global routing
+     - not reached
+     - +122 (WC, after the clock tree)
+     - +8 (BC, after the clock tree)
+     - not reached
+     - not reached
      - not run
 
 Cells after layout count standard cells with tap cells and without fill.
@@ -449,19 +449,6 @@ the slow corner, of ``make synth`` for the whole top and of
      - Path
      - Slack (ps)
      - Proposed RTL change
-   * - ``dsn_window_memory``
-     - ``u_rmw.head`` to ``u_rmw.gather_mask`` (whole top), and
-       ``arrival_ahead_i`` to ``u_rmw.used`` (alone)
-     - -18, -106
-     - The mask enable (``run[0]`` with the row compare ``same_row``) now also
-       loads the flip count of each mask, which the correction counters need
-       only when the mask is written, two cycles later. Accumulate that count
-       from a registered copy of ``run_pops`` and ``same_row`` one cycle
-       behind the mask, so that the enable drives the mask alone again, and
-       check that the count is complete when the mask is issued. The path of
-       the unit alone starts at the new early-arrival input, which at the top
-       comes straight from the aligner's ``s4_valid`` register, so there it
-       does not fail.
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
      - -226 (-109 before the receive changes)
@@ -513,6 +500,26 @@ The window memory's path from ``u_flip_in.pending`` to the flip queues, which
 missed by 284 ps, was closed by an intake register in front of each macro's
 queue and a queue held as columns, and the arrival-row path of the syndrome
 store by registering the routed rows.
+
+Two later paths of the window memory run through the flip combining
+(``dsn_window_rmw``). The first ran from the queue head through the front-row
+compare ``same_row`` into the enable of ``gather_mask`` and missed by 18 ps
+in the whole top. The second ran from ``arrival_ahead_i`` through the
+macro's free signal into ``used`` and ``filled`` and missed by 106 ps in the
+unit alone. The free signal comes late from the departure decode, so every
+queue count is now formed for both of its values and the free signal only
+picks one at the register. The mask takes the row compare and the free
+signal as its last two selects, and the flight registers follow the gather
+while the access is idle, so the issue enables none of them. The count of
+flips in each mask is kept one cycle behind the mask, from registered copies
+of ``run_pops`` and ``same_row``, and the last step is added when the count
+is read. An assertion compares it at every issue with a count kept in step
+with the mask. The changes leave the cycle timing of the unit's ports as it
+was. Alone the unit then meets with +295 ps
+(``make synth-unit-dsn_window_memory``, 378,529 cells), and register to
+register with +487 ps where it had +237 ps. The whole-top figures above are
+of the RTL before this change, and ``make synth`` has not been run on it
+yet.
 
 Gate-level simulation
 ---------------------
@@ -675,17 +682,19 @@ What was not run
   Alone, each of those two misses its input budget in synthesis, and neither
   has a reduced size that both builds and meets timing (see Reduced sizes),
   so neither was laid out and ``make pnr-units``, which lists them, fails.
-- The window memory was stopped after global routing for lack of time, so it
-  has no detailed routing, GDS or equivalence proof. Its figures in the
-  layout table are those of global routing, where the repair had added
-  9,230 hold buffers and one hold endpoint still missed by 1 ps at the slow
-  corner. Hold repair after the clock tree did not stall this time (520
-  buffers, none left violating). Alone it now misses 320 MHz in
-  synthesis by 106 ps (``make synth-unit-dsn_window_memory``, 377,485
-  cells) on paths from ``arrival_ahead_i`` to the ``used`` and ``filled``
-  registers of ``u_rmw``, which the repair after placement closed. At the
-  top that input comes from a register. The synthesis table above gives an
-  earlier netlist of the unit.
+- The window memory was laid out again on the RTL that meets alone in
+  synthesis, and was stopped in global routing for lack of time. It
+  therefore has no detailed routing, GDS or equivalence proof on this RTL.
+  After the clock tree its worst setup slack was +122 ps at the slow corner
+  (``arrival_ahead_i`` to ``u_rmw.used``) and its worst hold slack +8 ps at
+  the fast corner, after the repair had added 272 hold buffers, with no hold
+  violation left at either corner (``make pnr-only PNR_UNIT=dsn_window_memory``
+  on the netlist of ``make synth-unit-dsn_window_memory``, report of the
+  clock tree stage). When it was stopped, global routing was routing every
+  net anew after its repair had left an overflow of 31,686 tracks, so it is
+  not known whether this layout routes. An earlier layout, on the RTL before the change to the
+  flip combining, reached global routing with setup +83 ps at both corners
+  and one hold endpoint 1 ps short at the slow corner.
 - The store was not laid out at a reduced size. Selecting one needs a
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every
