@@ -125,6 +125,17 @@ synth:
 
 synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 
+# The lite build in a folder of its own. Units that elaborate the same as in the full
+# build are taken from the full build's folder, and the others are synthesized again.
+SYN_LITE_FILE_LIST := rtl/dsn_fec_lite_syn.f
+SYN_LITE_BUILD     ?= $(BUILD)/syn_lite
+
+.PHONY: synth-lite
+
+synth-lite:
+	$(MAKE) --no-print-directory synth SYN_FILE_LIST=$(SYN_LITE_FILE_LIST) SYN_BUILD=$(SYN_LITE_BUILD) \
+	  SYN_UNITS_FROM="$(SYN_BUILD)/units $(SYN_UNITS_FROM)"
+
 # The elaboration and the input sums written beside the netlist tell make synth what the
 # netlist was built from
 synth-unit-%:
