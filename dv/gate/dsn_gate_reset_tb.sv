@@ -7,6 +7,8 @@ module dsn_gate_reset_tb;
   localparam int ResetCycles = 4;
   localparam int SyncEdges = 2;
   localparam int IdleCycles = 64;
+  // Lock on the looped-back line plus the receive latency, with margin
+  localparam int ReceiveCycles = 4000;
   localparam logic [31:0] IdValue = 32'hD5EC_0100;
   localparam logic [11:0] IdAddress = 12'h000;
   localparam logic [11:0] BuildAddress = 12'h004;
@@ -195,6 +197,10 @@ module dsn_gate_reset_tb;
         last_unknown, cycle, errors);
     $display("gate reset: %0d line words looped back, %0d receive client words", line_words,
              client_words);
+    if (traffic_cycles >= ReceiveCycles && client_words == 0) begin
+      errors++;
+      $display("gate reset: no receive client word in %0d cycles of traffic", traffic_cycles);
+    end
     if (errors != 0) $fatal(1, "gate reset: failed");
     $display("gate reset: passed");
     $finish;

@@ -10,7 +10,7 @@ GATE_ROOT     ?= .
 GATE_RTL_ROOT ?= .
 GATE_TEST     ?= loop_ber0_full
 GATE_SCALE    ?= 1
-GATE_TRAFFIC  ?= 1000
+GATE_TRAFFIC  ?= 5000
 GATE_SEED     ?= 1
 # Address space limit of each build and run, in kB, and the command that reports the
 # peak resident memory of each. The testbench build reserves about five times the memory
@@ -41,7 +41,7 @@ GATE_PARAMS = $(foreach unit,$(SYN_UNITS),$(foreach setting,$(SYN_PARAMS_$(unit)
 
 gate_timed = start=$$(date +%s); $(2); status=$$?; echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
 
-.PHONY: gate-sim gate-netlist gate-reset gate-reset-rtl $(addprefix gate-test-,$(GATE_ALL_PARTS))
+.PHONY: gate-sim gate-netlist gate-reset gate-reset-lite gate-reset-rtl $(addprefix gate-test-,$(GATE_ALL_PARTS))
 
 gate-sim: gate-netlist
 	@status=0; \
@@ -84,6 +84,11 @@ gate-reset: gate-netlist
 	$(call gate_timed,reset check,($(call gate_reset_run,files.f,$(GATE_SEED),$(GATE_TRAFFIC)) \
 	  > reset.log 2>&1; status=$$?; cat reset.log; exit $$status))
 	@grep -q '^gate reset: passed$$' $(GATE_BUILD)/reset/reset.log || { echo "gate-reset: no pass line"; exit 1; }
+
+# The reset check on the netlist of make synth-lite. The whole lite netlist fits in one
+# four-state run, as the full one does.
+gate-reset-lite:
+	$(MAKE) --no-print-directory gate-reset GATE_NETLIST=$(SYN_LITE_BUILD)/$(TOP) GATE_BUILD=$(BUILD)/gate_lite
 
 # The same check on the RTL of GATE_RTL_ROOT, to tell the netlist's unknowns from the
 # design's. It is not part of make gate-sim.
