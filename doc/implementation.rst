@@ -64,7 +64,9 @@ boxes. Last, the top's netlist and the unit netlists are linked as written,
 nothing is built again, and the whole is timed with ``syn/constraints.sdc``.
 That last step is what times the paths across unit borders, which a unit
 alone sees only as port budgets. ``tools/README.rst`` lists the steps and
-their settings.
+their settings. ``make synth-lite`` does the same for the lite build in
+``build/syn_lite`` and takes every unit whose elaboration matches from the
+full build's folder, so it is run after ``make synth``.
 
 The synthesis tool gives two slack figures. The reported slack uses ideal
 clocks and wires estimated from fan-out, before any repair. The tool's own
@@ -169,10 +171,10 @@ assembled netlist timed as one design):
      - Area (µm²)
      - Worst setup slack (ps)
      - Total negative slack (ps)
-   * - Full (``rtl/dsn_fec_syn.f``)
-     - 2,831,470
-     - 418,297
-     - 472,261
+   * - Full (``rtl/dsn_fec_syn.f``), commit 6103fff
+     - 2,831,490
+     - 418,296
+     - 472,309
      - -18
      - -480
    * - Full, before the receive changes of this release
@@ -181,28 +183,46 @@ assembled netlist timed as one design):
      - 471,741
      - +136
      - 0
-   * - Lite (``rtl/dsn_fec_lite_syn.f``), earlier RTL
-     - 3,099,064
-     - 369,595
-     - 493,884
-     - -284
-     - -652,454
+   * - Lite (``rtl/dsn_fec_lite_syn.f``), commit 6103fff
+     - 2,510,185
+     - 380,071
+     - 428,460
+     - -18
+     - -480
 
-The first full-build line was synthesized on the RTL of this release but for
-the last change to the aligner (its ``newer`` word now has a reset), with
-the constraints before the hold and input-delay settings of the layout,
-which do not change a setup figure of synthesis. It misses by 18 ps. All 115
-failing endpoints are ``gather_mask`` registers of the window memory's flip
-combining (``u_rmw``), on the path from the queue head through the row
-compare to the mask enable, whose fan-out grew when the count of flips taken
-into each mask was added for the correction counters (see Failing paths).
-The second line is the run before the receive changes (the correction
-counters, early departure in the arrival cycle, the protection rule and the
-framer's lead). It met with +136 ps, its worst path from the aligner's
-``out_frame`` register into the scheduler's row flags (``u_flags.rows_q``). The lite build was
-synthesized once, on earlier RTL whose window memory still missed by 284 ps,
-and has not been run again. The counts include the sixteen component decoders, the 24 ``fakeram7_256x256``
-and 11 ``fakeram7_256x32`` macros, and 18,989 cells of the top's own logic.
+The first line is the RTL of commit 6103fff with the present constraints.
+It misses by 18 ps at 28 endpoints, and their slacks add up to the total.
+Every one of them is a ``gather_mask`` register of one flip-combining unit
+of the window memory (``g_bank[3].g_half[0].u_rmw``), on the path from the
+queue head (``u_rmw.head``) through the row compare to the mask enable,
+whose fan-out grew when the count of flips taken into each mask was added
+for the correction counters (see Failing paths). In the other nineteen
+flip-combining units the same registers pass with +35 ps or more, and the
+nearest passing endpoints are the ``used`` and ``filled`` registers of the
+same unit and of ``g_bank[8].g_half[1]`` (+10 to +18 ps). The decode core
+(scheduler, store, decoders) has no failing endpoint. The store, the
+scheduler and both RS codecs were synthesized in this run, and the other
+units were taken from earlier runs whose elaboration, script, constraints
+and libraries matched. An earlier report of this line gave 115 failing
+endpoints, which was a miscount. The second line is the run before the
+receive changes (the correction counters, early departure in the arrival
+cycle, the protection rule and the framer's lead). It met with +136 ps,
+its worst path from the aligner's ``out_frame`` register into the
+scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
+component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
+macros, and 19,012 cells of the top's own logic.
+
+The lite line comes from ``make synth-lite`` on the same commit. It misses at
+the same 28 endpoints by the same amounts, because the window memory
+elaborates to the same unit in both builds. The store and the scheduler
+were taken from the full build, whose elaboration they share, and the other
+units were synthesized again for the lite build. The window memory's netlist
+from that run is the same file, byte for byte, as the one that the full
+build took from an earlier run. Without the RS codecs and the error
+inserter the build has 321,305 cells and 38,225 registers fewer, and the
+top's own logic drops to 3,096 cells. An earlier lite run, on RTL whose
+window memory still missed by 284 ps, gave 3,099,064 cells and a worst
+slack of -284 ps.
 The slacks time data pins and outputs with the reported-slack model (ideal
 clocks, wires by fan-out). Recovery at the asynchronous resets is reported
 apart and left out of these figures, because the synchronized resets are
@@ -539,8 +559,13 @@ every cycle that the control outputs are known: ``rx_client_tvalid_o``,
 cycle after reset it reads ID, which must return 0xD5EC0100 without an
 error, and then BUILD, which must be known. After that the transmit line is
 looped back to the receive line with random client words for
-``GATE_TRAFFIC`` cycles (1,000 by default), so that the control outputs are
-also checked while the datapaths run on macros that started unknown.
+``GATE_TRAFFIC`` cycles (5,000 by default), so that the control outputs are
+also checked while the datapaths run on macros that started unknown. The
+receiver delivers its first client words only after it has locked and the
+receive latency (2,553 cycles) has passed, so a run of 4,000 cycles or more
+fails when no receive client word has come out. On the RTL
+(``make gate-reset-rtl``) the default run delivers 1,238 client words. With
+1,000 cycles, the length used before, no receive client word came out.
 
 The top-level test is the C++ testbench of ``dv/tb``, built as for
 ``make test-top-sim`` but without the queue probe (``TB_NO_SCOPE_TABLE``),
@@ -560,8 +585,46 @@ build folder, because the glue netlist instantiates it without parameters.
 the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
 ``GATE_ROOT`` can point at a netlist that another tree made.
 
-The runs below took the netlist of the full build whose synthesis figures
-are given above (2,745,442 cells), made from the tree of commit 368b8b0,
+The netlist of commit 6103fff (the first line of the whole-top table) was
+simulated as far as the shared machine's memory allowed. Every run that was
+started is listed. Peaks are resident memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Build
+     - Run
+     - Result
+   * - Reset check (``make gate-reset``)
+     - Whole top
+     - not finished
+     - not finished
+     - Not decided. Stopped by the machine's out-of-memory killer twice,
+       after 103 s at 3.6 GB and after 140 s at 3.4 GB resident, while other
+       jobs held the rest of the 24 GB. Both were stopped before the
+       testbench printed anything, so no cycle was checked.
+   * - Part ``arrival`` (``make gate-test-arrival``)
+     - Arrival syndromes (270,785 cells)
+     - 117 s, 2.3 GB
+     - 10 cycles/s, 0.8 GB
+     - Pass. 10,748 cycles, 6,664 receive client words equal to the model,
+       latency 2,553 cycles for every word
+   * - Parts ``misc``, ``scheduler``, ``memory``, ``store``, ``encoder``
+       and ``rsdecoder``
+     - the other ten unit netlists
+     - not run
+     - not run
+     - Not run. Each waited for free memory, which the machine did not have
+       before the time for this run was up.
+
+So the netlist of this tree passed one part of the top-level test, and its
+reset from an unknown state has not been checked. The reset check of the
+earlier netlist, below, is the last one that finished.
+
+The runs below took an earlier netlist of the full build (2,745,442 cells),
+made from the tree of commit 368b8b0,
 with the RTL of that commit in the parts. That RTL differs from this release
 only in the scheduler's slot eviction after a flush. The machine was shared
 and heavily loaded (a load of about 45 on 8 cores), so the times are long
@@ -665,10 +728,10 @@ What was not run
 - ``make synth`` takes a unit's earlier netlist when its elaboration, script,
   constraints and libraries are unchanged, because the synthesis tool gives
   the same netlist for the same inputs. The full-build figures above come
-  from one such run, in which the scheduler was synthesized again and every
-  other unit's netlist was taken from an earlier run whose elaboration
-  matched.
-- The lite build was not synthesized again on this RTL.
+  from one such run on commit 6103fff, in which the store, the scheduler and
+  both RS codecs were synthesized again and every other unit's netlist was
+  taken from an earlier run whose elaboration matched.
+- The lite netlist was not simulated at gate level.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
 - Layout was run for every unit but the syndrome store and the scheduler.
@@ -690,6 +753,8 @@ What was not run
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every
   size that builds (see Reduced sizes).
+- On the netlist of commit 6103fff only the arrival part of the top-level
+  test ran, and the reset check did not finish (see Gate-level simulation).
 - Gate-level simulation ran on the synthesized netlist only, not on routed
   netlists, and without timing. The top-level test ran on each of the seven
   parts, with RTL for the units outside each part, never on the whole
