@@ -618,16 +618,34 @@ started is listed. Peaks are resident memory.
      - 10 cycles/s, 0.8 GB
      - Pass. 10,748 cycles, 6,664 receive client words equal to the model,
        latency 2,553 cycles for every word
-   * - Parts ``misc``, ``scheduler``, ``memory``, ``store``, ``encoder``
-       and ``rsdecoder``
-     - the other ten unit netlists
+   * - Part ``misc`` (``make gate-test-misc``)
+     - Sixteen component decoders, transmit framer, RS encoder, deframer
+       and aligner
+     - 67 s, 2.3 GB
+     - 32 cycles/s, 0.8 GB
+     - Pass. 10,748 cycles, 6,664 receive client words equal to the model,
+       with the RTL of commit d59678b in the other units
+   * - Part ``scheduler`` (``make gate-test-scheduler``)
+     - Window scheduler
+     - 221 s, 4.6 GB
+     - 288 cycles/s, 2.2 GB
+     - Pass. 10,748 cycles, 6,664 receive client words equal to the model,
+       with the RTL of commit d59678b in the other units
+   * - Parts ``memory``, ``store``, ``encoder`` and ``rsdecoder``
+     - four unit netlists
      - not run
      - not run
      - Not run. Each waited for free memory, which the machine did not have
        before the time for this run was up.
 
-So the netlist of this tree passed one part of the top-level test, and its
-reset from an unknown state has not been checked. The reset check of the
+The arrival part ran with the RTL of commit 6103fff in its other units. The
+later parts ran after this tree had merged the window memory change and
+main's changes to the scheduler's issue stage and the RS decoder (commit
+d59678b), so the units outside each part were built from that RTL. The unit
+netlists inside each part are those of commit 6103fff, and no port of any
+unit changed in between, so the mix builds and runs as one design. The
+netlist of commit 6103fff has therefore passed three of the seven
+parts, and its reset from an unknown state has not been checked. The reset check of the
 earlier netlist, below, is the last one that finished.
 
 The runs below took an earlier netlist of the full build (2,745,442 cells),
@@ -760,8 +778,9 @@ What was not run
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every
   size that builds (see Reduced sizes).
-- On the netlist of commit 6103fff only the arrival part of the top-level
-  test ran, and the reset check did not finish (see Gate-level simulation).
+- On the netlist of commit 6103fff the top-level test ran in three of the
+  seven parts, and the reset check did not finish (see Gate-level
+  simulation).
 - Gate-level simulation ran on the synthesized netlist only, not on routed
   netlists, and without timing. The top-level test ran on each of the seven
   parts, with RTL for the units outside each part, never on the whole

@@ -84,7 +84,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs pass in one `make formal` run (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), 1,833 s under the CI load; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch it changed and m35 was drawn in its place; m35 is killed (`make mutants MUTANT_IDS=m35`, alone). The whole table last ran in 2,198 s under the CI load, before that change | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in the part with the arrival unit's netlist, 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the other six parts were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`) |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed by 18 ps on the RTL of commit 6103fff: worst slack -18 ps, total -480 ps, 28 failing endpoints, all `gather_mask` registers of one of the window memory's twenty flip-combining units (`g_bank[3].g_half[0].u_rmw`), after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,490 cells, 418,296 registers, 472,309 µm² for the full build. Lite build on the same commit: the same 28 endpoints, -18 ps, total -480 ps; 2,510,185 cells, 380,071 registers, 428,460 µm² | `make synth`, `make synth-lite` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` stopped after global routing for lack of time (setup +83 ps, hold -1 ps on one endpoint); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
@@ -109,7 +109,7 @@ runner fails on any other failure and on a listed test that passes.
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | `.ci/run` took 3,668 s on a clean clone of this release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s from the tests' data. Other work shared the machine during that run. In that run the top-level suite failed only on three listed tests that now pass on both builds (`post_fec_4.5e-3`, `lock_cold_staircase`, `early_departure_edge_3841`), which have since come off the list; it was not run again. |
-| Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` only in the part with the arrival unit (`make gate-test-arrival`). Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the other six parts waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
+| Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
 | Simulator flow | The CI set ran once in the team's simulator (`make test-top-sim`: 34 passed, 5 known issues failed as listed) on an earlier tree, before the receive tests and cover tests were added; it is not part of CI because it takes about 15 minutes. |
