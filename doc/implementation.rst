@@ -639,9 +639,9 @@ started is listed. Peaks are resident memory.
        before the time for this run was up.
 
 The arrival part ran with the RTL of commit 6103fff in its other units. The
-later parts ran after this tree had merged the window memory change and
-main's changes to the scheduler's issue stage and the RS decoder (commit
-d59678b), so the units outside each part were built from that RTL. The unit
+later parts ran on the tree of commit d59678b, which adds the window
+memory change and later changes to the scheduler's issue stage and the RS
+decoder, so the units outside each part were built from that RTL. The unit
 netlists inside each part are those of commit 6103fff, and no port of any
 unit changed in between, so the mix builds and runs as one design. The
 netlist of commit 6103fff has therefore passed three of the seven
