@@ -177,6 +177,12 @@ assembled netlist timed as one design):
      - 472,309
      - -18
      - -480
+   * - Full, commit ed91241 (6103fff with the window memory change)
+     - 2,832,534
+     - 418,396
+     - 472,128
+     - +24
+     - 0
    * - Full, before the receive changes of this release
      - 2,829,081
      - 417,221
@@ -201,10 +207,10 @@ flip-combining units the same registers pass with +35 ps or more, and the
 nearest passing endpoints are the ``used`` and ``filled`` registers of the
 same unit and of ``g_bank[8].g_half[1]`` (+10 to +18 ps). The decode core
 (scheduler, store, decoders) has no failing endpoint. The store, the
-scheduler and both RS codecs were synthesized in this run, and the other
+scheduler and both RS codecs were synthesized in that run, and the other
 units were taken from earlier runs whose elaboration, script, constraints
 and libraries matched. An earlier report of this line gave 115 failing
-endpoints, which was a miscount. The second line is the run before the
+endpoints, which was a miscount. The fourth line is the run before the
 receive changes (the correction counters, early departure in the arrival
 cycle, the protection rule and the framer's lead). It met with +136 ps,
 its worst path from the aligner's ``out_frame`` register into the
@@ -212,7 +218,16 @@ scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
 component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
 macros, and 19,012 cells of the top's own logic.
 
-The lite line comes from ``make synth-lite`` on the same commit. It misses at
+The second line is ``make synth`` on commit ed91241, which is 6103fff with
+the window memory's flip-combining change (see Failing paths). The window
+memory was taken from its own unit run on that RTL and every other unit
+from the run of the first line. The whole top then meets with +24 ps and
+has no failing endpoint. Its worst path runs from the aligner's
+``out_frame`` register into a store lane (``u_store.g_lane[1].u_lane.state_q``).
+The later changes to the scheduler's issue stage and the RS decoder (commit
+d59678b) have not been synthesized as a whole top.
+
+The lite line comes from ``make synth-lite`` on commit 6103fff. It misses at
 the same 28 endpoints by the same amounts, because the window memory
 elaborates to the same unit in both builds. The store and the scheduler
 were taken from the full build, whose elaboration they share, and the other
@@ -537,9 +552,8 @@ is read. An assertion compares it at every issue with a count kept in step
 with the mask. The changes leave the cycle timing of the unit's ports as it
 was. Alone the unit then meets with +295 ps
 (``make synth-unit-dsn_window_memory``, 378,529 cells), and register to
-register with +487 ps where it had +237 ps. The whole-top figures above are
-of the RTL before this change, and ``make synth`` has not been run on it
-yet.
+register with +487 ps where it had +237 ps. With this change the whole top meets with +24 ps (``make synth``, commit
+ed91241, in the whole-top table above).
 
 Gate-level simulation
 ---------------------

@@ -85,7 +85,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch it changed and m35 was drawn in its place; m35 is killed (`make mutants MUTANT_IDS=m35`, alone). The whole table last ran in 2,198 s under the CI load, before that change | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | missed by 18 ps on the RTL of commit 6103fff: worst slack -18 ps, total -480 ps, 28 failing endpoints, all `gather_mask` registers of one of the window memory's twenty flip-combining units (`g_bank[3].g_half[0].u_rmw`), after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,490 cells, 418,296 registers, 472,309 µm² for the full build. Lite build on the same commit: the same 28 endpoints, -18 ps, total -480 ps; 2,510,185 cells, 380,071 registers, 428,460 µm² | `make synth`, `make synth-lite` |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +24 ps, total 0, no failing endpoint, on commit ed91241 (6103fff with the window memory's flip-combining change): 2,832,534 cells, 418,396 registers, 472,128 µm²; the later scheduler and RS decoder changes (d59678b) not synthesized as a whole top. Before that change, missed by 18 ps on the RTL of commit 6103fff: worst slack -18 ps, total -480 ps, 28 failing endpoints, all `gather_mask` registers of one of the window memory's twenty flip-combining units (`g_bank[3].g_half[0].u_rmw`), after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,490 cells, 418,296 registers, 472,309 µm² for the full build. Lite build on the same commit: the same 28 endpoints, -18 ps, total -480 ps; 2,510,185 cells, 380,071 registers, 428,460 µm² | `make synth`, `make synth-lite` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` stopped after global routing for lack of time (setup +83 ps, hold -1 ps on one endpoint); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
@@ -105,7 +105,7 @@ runner fails on any other failure and on a listed test that passes.
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but 1,929 words leave flagged unprotected after the lock, above the check's bound of eight frames of words, which was set before the settled-block protection rule. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
-| Timing | On commit 6103fff the whole top misses 320 MHz by 18 ps at 28 endpoints in one of the window memory's flip-combining units, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`), and the lite build misses at the same endpoints (`make synth-lite`). Alone, the scheduler misses by 226 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The window memory's flip combining has since been changed to take the row compare and the macro's free signal at the last selects, and the unit now meets alone with +295 ps (`make synth-unit-dsn_window_memory`). |
+| Timing | On commit 6103fff the whole top misses 320 MHz by 18 ps at 28 endpoints in one of the window memory's flip-combining units, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`), and the lite build misses at the same endpoints (`make synth-lite`). Alone, the scheduler misses by 226 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The window memory's flip combining has since been changed to take the row compare and the macro's free signal at the last selects, and the unit now meets alone with +295 ps (`make synth-unit-dsn_window_memory`), and with it the whole top meets with +24 ps on commit ed91241 (`make synth`). The whole top has not been synthesized on the later scheduler and RS decoder changes (commit d59678b), and the lite build not on the window memory change. |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was stopped after global routing for lack of time, with one hold endpoint 1 ps short at the slow corner, and has no detailed routing or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | `.ci/run` took 3,668 s on a clean clone of this release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s from the tests' data. Other work shared the machine during that run. In that run the top-level suite failed only on three listed tests that now pass on both builds (`post_fec_4.5e-3`, `lock_cold_staircase`, `early_departure_edge_3841`), which have since come off the list; it was not run again. |
