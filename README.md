@@ -34,7 +34,7 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 | `make mutants` | The mutant table, each row on a copy of the tree against its named tests |
 | `make model-ber` | Model-only runs at and above the operating point (outside CI) |
 | `make test-top-long`, `make test-top-sim` | The long set, and the CI set in the team's simulator (outside CI) |
-| `make synth`, `make synth-units`, `make pnr`, `make equiv` | Synthesis of the whole top and of each unit, layout and equivalence (outside CI) |
+| `make synth`, `make synth-lite`, `make synth-units`, `make pnr`, `make equiv` | Synthesis of the whole top (full and lite build) and of each unit, layout and equivalence (outside CI) |
 | `make gate-sim` | Gate-level simulation of the synthesized top: a reset from unknown state and one top-level test (outside CI) |
 
 The test command is `make test`. `.ci/run` installs what the checks need and
@@ -84,8 +84,8 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs pass in one `make formal` run (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), 1,833 s under the CI load; the decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch it changed and m35 was drawn in its place; m35 is killed (`make mutants MUTANT_IDS=m35`, alone). The whole table last ran in 2,198 s under the CI load, before that change | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | reset check passes: every control output known from reset to cycle 1,068 with the line looped back, on the earlier full netlist with the aligner synthesized again after the reset of its newer word register; `loop_ber0_full` passes in each of seven builds that together take every unit netlist of the earlier netlist, each with the glue netlist, some unit netlists and RTL for the other units | `make gate-sim` |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | missed by 18 ps: worst slack -18 ps, total -480 ps, all 115 failing endpoints in the window memory's flip combining (`u_rmw.gather_mask`) after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,470 cells, 418,297 registers, 472,261 µm² for the full build | `make synth` |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +24 ps, total 0, no failing endpoint, on commit ed91241 (6103fff with the window memory's flip-combining change): 2,832,534 cells, 418,396 registers, 472,128 µm²; the later scheduler and RS decoder changes (d59678b) not synthesized as a whole top. Before that change, missed by 18 ps on the RTL of commit 6103fff: worst slack -18 ps, total -480 ps, 28 failing endpoints, all `gather_mask` registers of one of the window memory's twenty flip-combining units (`g_bank[3].g_half[0].u_rmw`), after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,490 cells, 418,296 registers, 472,309 µm² for the full build. Lite build on the same commit: the same 28 endpoints, -18 ps, total -480 ps; 2,510,185 cells, 380,071 registers, 428,460 µm² | `make synth`, `make synth-lite` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` laid out again on its changed RTL and stopped in global routing for lack of time (after the clock tree setup +122 ps and hold +8 ps, no negative slack at either corner); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
@@ -105,12 +105,12 @@ runner fails on any other failure and on a listed test that passes.
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but 1,929 words leave flagged unprotected after the lock, above the check's bound of eight frames of words, which was set before the settled-block protection rule. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
-| Timing | The whole top misses 320 MHz by 18 ps in the window memory's flip combining, from the queue head through the row compare to the mask enable, since the correction counters also count the flips taken into each mask (`make synth`). Alone, the scheduler misses by 226 ps and the store by 200 ps on paths from their input ports, which come from registers at the top. The proposed RTL changes are in `doc/implementation.rst`. The window memory's flip combining has since been changed to take the row compare and the macro's free signal at the last selects, and the unit now meets alone with +295 ps (`make synth-unit-dsn_window_memory`). The whole top has not been synthesized again on that change. The lite build was not synthesized on this RTL. |
+| Timing | The whole top meets 320 MHz with +24 ps and no failing endpoint on commit ed91241 (`make synth`), where the window memory's flip combining takes the row compare and the macro's late free signal at its last selects; before that change it missed by 18 ps at 28 endpoints of one flip-combining unit, and so did the lite build (`make synth-lite`), which has not been synthesized since. The whole top has not been synthesized again on the later commits of this release. Alone, the scheduler misses by 226 ps on paths from its input port `resp_i`, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` on commit 6103fff), so neither can be laid out alone yet. RTL changes that close both alone are on branches whose tests did not finish, and `doc/implementation.rst` describes the paths. |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
-| Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`), well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
+| Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | `.ci/run` took 3,668 s on a clean clone of the previous release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s. Other work shared the machine. Its steps used about 27,500 s of processor time, so no order of them can end such a run on eight cores in under about 57 minutes. Since then the proofs and the mutants run at a lower priority, the top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0), which took about half the compile time of -O2 on the files timed. Lint still runs before the tests and the two testbenches are still built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
-| Gate-level netlist of this tree | `make gate-sim` ran on the earlier full netlist (before the receive, router and departure changes of this release), with only the aligner taken again from this RTL for the reset check. The assembled netlist of this tree has not been simulated. |
-| Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. The netlist was synthesized before the last change to the scheduler's slot eviction. |
+| Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
+| Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
