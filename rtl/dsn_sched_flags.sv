@@ -3,7 +3,9 @@
 // stages, so the pulse leaves three cycles after the request. A decoded block is protected
 // only after a chain start or a settled block, and it settles when it is protected or its
 // row set is all zero. That is decided in the last stage, where the block before it has
-// always settled or not, because requests come in block order.
+// always settled or not, because requests come in block order. A line stop since the block's
+// first word takes the protection away, and a revoke request clears the flags of a block
+// that was already sent, which then stays settled only if its rows were clean.
 module dsn_sched_flags #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t
@@ -17,6 +19,8 @@ module dsn_sched_flags #(
     input logic mapped_i,
     input logic decoded_i,
     input logic chain_i,
+    input logic stopped_i,
+    input logic revoke_i,
     input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
     output blk_flags_t flags_o,
     output logic [9:0] uncorr_rows_o
@@ -41,6 +45,8 @@ module dsn_sched_flags #(
   logic [   BLOCK_W-1:0] block_q;
   logic                  decoded_q;
   logic                  chain_q;
+  logic                  stopped_q;
+  logic                  revoke_q;
   logic [BLOCK_SIZE-1:0] rows_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,13 +62,16 @@ module dsn_sched_flags #(
   // Slot numbers past the last slot never occur and read as zero flags
   assign slot_rows = (slot_i < slot_t'(SLOTS)) ? comp_nonzero_i[slot_i][BLOCK_SIZE-1:0] : '0;
 
+  // A revoke can come after the slot was given to a newer block, so it reads no rows
   always_ff @(posedge clk) begin
     if (request_i) begin
       tag_q     <= tag_i;
       block_q   <= block_i;
       decoded_q <= decoded_i && mapped_i;
       chain_q   <= chain_i;
-      rows_q    <= (decoded_i && mapped_i) ? slot_rows : '0;
+      stopped_q <= stopped_i;
+      revoke_q  <= revoke_i;
+      rows_q    <= (decoded_i && mapped_i && !revoke_i) ? slot_rows : '0;
     end
   end
 
@@ -72,6 +81,8 @@ module dsn_sched_flags #(
   logic [   BLOCK_W-1:0]             count_block_q;
   logic                              count_decoded_q;
   logic                              count_chain_q;
+  logic                              count_stopped_q;
+  logic                              count_revoke_q;
   logic                              count_clean_q;
   logic [BLOCK_SIZE-1:0]             count_rows_q;
   logic [    CHUNKS-1:0][PART_W-1:0] part_q;
@@ -89,6 +100,8 @@ module dsn_sched_flags #(
     count_block_q   <= block_q;
     count_decoded_q <= decoded_q;
     count_chain_q   <= chain_q;
+    count_stopped_q <= stopped_q;
+    count_revoke_q  <= revoke_q;
     count_clean_q   <= rows_q == '0;
     count_rows_q    <= rows_q;
     for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
@@ -105,6 +118,7 @@ module dsn_sched_flags #(
 
   // Stage 3: protection and the pulse
   logic [TAGS-1:0]              settled_q;
+  logic [TAGS-1:0]              clean_q;
   logic [TAGS-1:0][BLOCK_W-1:0] settled_block_q;
   tag_t                         previous_tag;
   logic                         after_settled;
@@ -114,7 +128,7 @@ module dsn_sched_flags #(
   assign previous_tag = count_tag_q - tag_t'(32'd1);
   assign after_settled = count_chain_q || (settled_q[previous_tag]
       && settled_block_q[previous_tag] == count_block_q - BLOCK_W'(32'd1));
-  assign protect = count_decoded_q && after_settled;
+  assign protect = count_decoded_q && after_settled && !count_stopped_q && !count_revoke_q;
 
   always_comb begin
     total = '0;
@@ -128,14 +142,18 @@ module dsn_sched_flags #(
       flags_o       <= '0;
       uncorr_rows_o <= '0;
       settled_q     <= '0;
+      clean_q       <= '0;
     end else begin
       flags_o.valid           <= count_valid_q;
       flags_o.block           <= count_tag_q;
       flags_o.protected_block <= protect;
       flags_o.bad_row         <= (count_valid_q && protect) ? count_rows_q : '0;
       uncorr_rows_o           <= (count_valid_q && protect) ? total : '0;
-      if (count_valid_q) begin
+      if (count_valid_q && count_revoke_q) begin
+        settled_q[count_tag_q] <= clean_q[count_tag_q];
+      end else if (count_valid_q) begin
         settled_q[count_tag_q] <= protect || (count_decoded_q && count_clean_q);
+        clean_q[count_tag_q]   <= count_decoded_q && count_clean_q;
       end
     end
   end
@@ -152,6 +170,13 @@ module dsn_sched_flags #(
       flags_o.valid |-> uncorr_rows_o == 10'(unsigned'($countones(
       flags_o.bad_row
   ))));
+
+  // A block whose flags are taken while the line is stopped, or since it stopped, is never
+  // protected
+  stopped_unprotected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q && (count_stopped_q || count_revoke_q) |=> !flags_o.protected_block
+      && flags_o.bad_row == '0 && uncorr_rows_o == '0);
 
   unprotected_clean_a :
   assert property (@(posedge clk) disable iff (!rst_n)

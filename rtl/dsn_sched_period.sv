@@ -2,7 +2,10 @@
 // Block starts and completions are found from each word's MFAS and word index: frame f holds
 // block row (256 f) mod 510 at its first slot, so a block starts only in frame 0 and in odd
 // frames. Each block gets a record by its tag and a store slot, is frozen at period starts by
-// age or departure time, and has its row flags requested exactly once.
+// age or departure time, and has its row flags requested exactly once. A block also records
+// whether the line stopped between its first word and its departure, which takes its
+// protection away, and a block whose flags went out before such a stop gets a second request
+// at its departure that revokes them.
 module dsn_sched_period #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
@@ -53,7 +56,9 @@ module dsn_sched_period #(
     output logic flag_mapped_o,
     output logic flag_decoded_o,
     output logic [6:0] flag_block_o,
-    output logic flag_chain_o
+    output logic flag_chain_o,
+    output logic flag_stopped_o,
+    output logic flag_revoke_o
 );
 
   import dsn_fec_pkg::*;
@@ -80,6 +85,26 @@ module dsn_sched_period #(
   end
 
   assign cycle_o = cycle_q;
+
+  // Line stop. The count saturates one short of T_STOP, so the line is stopped in the cycle
+  // that would make it T_STOP, and in every quiet cycle after it.
+  localparam int unsigned IDLE_W = $clog2(T_STOP);
+  localparam logic [IDLE_W-1:0] IDLE_FULL = IDLE_W'(T_STOP - 1);
+
+  logic [IDLE_W-1:0] idle_q;
+  logic              line_stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else if (word_i.valid) begin
+      idle_q <= '0;
+    end else if (idle_q != IDLE_FULL) begin
+      idle_q <= idle_q + IDLE_W'(32'd1);
+    end
+  end
+
+  assign line_stopped = !word_i.valid && idle_q == IDLE_FULL;
 
   // Block start and completion words of this frame
   logic [FRAME_INDEX_W-1:0] frame;
@@ -226,6 +251,17 @@ module dsn_sched_period #(
     end
   end
 
+  // Stops seen since the first word. The mark stops growing once the flags are taken for the
+  // departure, and a new record clears it in its first cycle, which has an arrival.
+  logic [TAGS-1:0] stop_seen_q;
+  logic [TAGS-1:0] stop_mark;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      stop_mark[tag] = stop_seen_q[tag] || (line_stopped && !departed_q[tag]);
+    end
+  end
+
   // Slots
   slot_t [   TAGS-1:0]              tag_slot_q;
   logic  [   TAGS-1:0]              tag_mapped_q;
@@ -346,10 +382,16 @@ module dsn_sched_period #(
     end
   end
 
+  // Revokes: flags sent before a stop that came ahead of the departure. They go ahead of
+  // the pending blocks, because the next block reads whether this one settled.
+  logic [TAGS-1:0] revoke_q;
+  logic            revoke_now;
+
   always_comb begin
     flag_now   = 1'b0;
     flag_tag   = '0;
     orphan_now = 1'b0;
+    revoke_now = 1'b0;
     if (evict && !flags_done_q[evict_tag] && valid_q[evict_tag]) begin
       flag_now = 1'b1;
       flag_tag = evict_tag;
@@ -357,6 +399,14 @@ module dsn_sched_period #(
       flag_now   = 1'b1;
       flag_tag   = orphan_tag_q;
       orphan_now = 1'b1;
+    end else if (!evict && revoke_q != '0) begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (revoke_q[tag] && !flag_now) begin
+          flag_now   = 1'b1;
+          flag_tag   = tag_t'(tag);
+          revoke_now = 1'b1;
+        end
+      end
     end else if (!evict) begin
       for (int unsigned tag = 0; tag < TAGS; tag++) begin
         if (pending_first[tag] && !flag_now) begin
@@ -375,6 +425,8 @@ module dsn_sched_period #(
   assign flag_decoded_o = !orphan_now && protected_q[flag_tag];
   assign flag_block_o = block_q[flag_tag];
   assign flag_chain_o = !orphan_now && chain_q[flag_tag];
+  assign flag_stopped_o = !orphan_now && stop_mark[flag_tag];
+  assign flag_revoke_o = revoke_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,6 +437,30 @@ module dsn_sched_period #(
       orphan_tag_q <= overwrite_tag;
     end else if (orphan_now) begin
       orphan_q <= 1'b0;
+    end
+  end
+
+  // Stop marks and revokes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_seen_q <= '0;
+      revoke_q    <= '0;
+    end else begin
+      stop_seen_q <= stop_mark;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (depart_now[tag] && flags_done_q[tag] && stop_mark[tag]) begin
+          revoke_q[tag] <= 1'b1;
+        end
+      end
+      if (revoke_now) begin
+        revoke_q[flag_tag] <= 1'b0;
+      end
+      if (start_event) begin
+        stop_seen_q[start_tag] <= 1'b0;
+      end
+      if (partial_event) begin
+        stop_seen_q[partial_tag] <= 1'b0;
+      end
     end
   end
 
@@ -543,6 +619,37 @@ module dsn_sched_period #(
   // Overwrites come at block starts, far apart
   one_orphan_a :
   assert property (@(posedge clk) disable iff (!rst_n) overwrite |-> !orphan_q || orphan_now);
+
+  // Quiet cycles in a row, counted without a limit
+  int unsigned assert_quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_quiet_q <= 0;
+    end else if (word_i.valid) begin
+      assert_quiet_q <= 0;
+    end else begin
+      assert_quiet_q <= assert_quiet_q + 1;
+    end
+  end
+
+  line_stop_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_stopped == (!word_i.valid && assert_quiet_q + 1 >= T_STOP));
+
+  // Departures are a period apart, and a revoke waits at most behind an eviction and an
+  // orphan
+  one_revoke_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(revoke_q));
+
+  revoke_after_flags_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      depart_now != '0 && (depart_now & flags_done_q & stop_mark) != '0 |=> revoke_q != '0);
+
+  // A block whose flags are taken while the line is stopped is marked
+  stopped_marked_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_now && !orphan_now && line_stopped |-> flag_stopped_o);
 
   period_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) period_start_o |=> !period_start_o);

@@ -25,6 +25,8 @@ package dsn_sched_pkg;
   localparam int unsigned SETTLE = 1;
   // Row flags are started this many cycles before a departure
   localparam int unsigned FLAGS_LEAD = 6;
+  // Cycles in a row without an arriving word after which the line is stopped
+  localparam int unsigned T_STOP = 256;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BLOCK_TAG_W-1:0] tag_t;

@@ -85,6 +85,8 @@ module dsn_window_scheduler #(
   logic                                 flag_decoded;
   logic   [     6:0]                    flag_block;
   logic                                 flag_chain;
+  logic                                 flag_stopped;
+  logic                                 flag_revoke;
 
   dsn_sched_period #(
       .CFG(CFG),
@@ -128,7 +130,9 @@ module dsn_window_scheduler #(
       .flag_mapped_o(flag_mapped),
       .flag_decoded_o(flag_decoded),
       .flag_block_o(flag_block),
-      .flag_chain_o(flag_chain)
+      .flag_chain_o(flag_chain),
+      .flag_stopped_o(flag_stopped),
+      .flag_revoke_o(flag_revoke)
   );
 
   // Sequencer
@@ -331,6 +335,8 @@ module dsn_window_scheduler #(
       .mapped_i(flag_mapped),
       .decoded_i(flag_decoded),
       .chain_i(flag_chain),
+      .stopped_i(flag_stopped),
+      .revoke_i(flag_revoke),
       .comp_nonzero_i(comp_nonzero_i),
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o)
