@@ -121,6 +121,26 @@ requests in block order (a block waits while the block before it is pending),
 so the bit of the previous block is always written before it is read, even
 when several blocks freeze at one period start.
 
+A line stop also takes the protection away, because no period starts during
+it and the blocks in the window lose decoding. The period module sees every
+arriving word, so it counts the quiet cycles there and needs no extra wiring.
+The count saturates one short of T_STOP, and every further quiet cycle is a
+stopped cycle. Each block record has a stop bit, which is cleared when its
+first word arrives and set in any stopped cycle until its flags are taken for
+the departure. The flag request carries the bit, and ``dsn_sched_flags`` does
+not protect a block that has it. Such a block still settles when its row set
+is zero, so protection returns as after a flush. For example, when the line
+goes quiet at the end of a burst, the last blocks in the window take their
+flags during the stop and all leave flagged unprotected.
+
+The flags of a block can go out before that cycle, when it freezes at a
+period start or its slot is given to a new block. If the line stops between
+then and the departure, the period module sends a second request for the
+block in the departure cycle, and the flags unit answers it with no
+protection and no rows. The deframer keeps the later flags. The flags unit
+keeps a clean bit per tag, so the block stays settled only if its row set was
+zero. Rows counted in ``UNCORR_ROWS`` at the first request stay counted.
+
 Two cases need care after a flush. When the lock comes back in the middle of
 a block, that block's start word arrived out of lock and made no record. The
 first word in lock then makes a record for the block it lies in (the first
