@@ -483,6 +483,7 @@ struct RxConfig {
   int t_sched = 496;          // T_SCHED
   int c_wait = 128;           // C_WAIT
   int f_lead = 6;             // F_LEAD
+  int t_stop = 256;           // T_STOP
   int passes = 4;             // DEC_CFG.PASSES
   int veto_passes = 2;        // DEC_CFG.VETO_PASSES, 0 = never
   int g_max = 384;            // G_MAX

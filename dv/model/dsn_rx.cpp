@@ -117,6 +117,18 @@ struct RxModel::Impl {
   uint64_t last_push = 0;
   bool started = false;
 
+  // Line stops, each from its first stopped cycle to the arrival that ends it
+  struct Stop {
+    uint64_t begin;
+    uint64_t end;
+  };
+  std::deque<Stop> stops;
+  bool any_aligned = false;
+  uint64_t last_aligned = 0;
+  // Set while push() lets time pass up to an arrival that has not been taken yet
+  bool arrival_pending = false;
+  uint64_t pending_cycle = 0;
+
   // Registers as written, taken at their boundaries
   int passes_reg;
   int veto_reg;
@@ -202,6 +214,9 @@ struct RxModel::Impl {
     bool is_protected = false;       // decided when its flags are taken
     bool settled = false;
     bool flags_ready = false;
+    bool stopped = false;            // the line stopped before its flags were taken
+    uint64_t flags_cycle = 0;
+    uint64_t first_departure = UINT64_MAX;  // known once its first word has left
     std::vector<uint8_t> flags;
     bool chain_start = false;
     bool unknown_mode = false;       // a word arrived while the mode was unknown
@@ -255,7 +270,7 @@ struct RxModel::Impl {
       b.retired = true;
       if (b.frozen || (b.started && now + cfg.f_lead >= b.first_arrival + latency)) {
         // Its flags are final, so take them before the window goes
-        if (b.in_window) compute_flags(kv.first);
+        if (b.in_window) compute_flags(kv.first, lead_cycle(b));
         continue;
       }
       b.decoded = false;
@@ -368,6 +383,7 @@ struct RxModel::Impl {
 
   void aligned_word(uint64_t cycle, const Word& raw_aligned) {
     const int i = word_in_frame;
+    note_arrival(cycle);
     Word plain = raw_aligned;
     plain ^= keystream()[i];
 
@@ -600,7 +616,7 @@ struct RxModel::Impl {
     for (auto& kv : blocks) {
       if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
-      if (kv.first <= k - 4 || by_time) freeze_block(kv.first);
+      if (kv.first <= k - 4 || by_time) freeze_block(kv.first, p.start);
     }
     WindowConfig wc = window.config();
     wc.passes = p.passes;
@@ -630,19 +646,52 @@ struct RxModel::Impl {
     apply_flips();
   }
 
-  void freeze_block(int64_t g) {
+  void freeze_block(int64_t g, uint64_t period_start) {
     window.freeze(g);
-    compute_flags(g);
-    blocks[g].frozen = true;
+    BlockRec& b = blocks[g];
+    compute_flags(g, std::min(period_start, lead_cycle(b)));
+    b.frozen = true;
+  }
+
+  // Line stops -------------------------------------------------------------------
+
+  // The line is stopped from the T_STOP-th cycle in a row without an aligned
+  // arrival up to the next arrival, which is not stopped itself
+  void note_arrival(uint64_t cycle) {
+    const uint64_t t_stop = static_cast<uint64_t>(std::max(1, cfg.t_stop));
+    if (any_aligned && cycle >= last_aligned + t_stop + 1) stops.push_back({last_aligned + t_stop, cycle});
+    while (stops.size() > 64) stops.pop_front();
+    any_aligned = true;
+    last_aligned = cycle;
+  }
+
+  // Whether the line was stopped in any cycle from `from` to `to`, both included.
+  // Callers ask only about cycles up to the model's time.
+  bool stopped_between(uint64_t from, uint64_t to) const {
+    for (const Stop& s : stops)
+      if (s.begin <= to && s.end > from) return true;
+    if (!any_aligned) return false;
+    const uint64_t begin = last_aligned + static_cast<uint64_t>(std::max(1, cfg.t_stop));
+    const uint64_t end = arrival_pending ? pending_cycle : UINT64_MAX;
+    return begin < end && begin <= to && end > from;
+  }
+
+  // F_LEAD cycles before the first word of the block leaves
+  uint64_t lead_cycle(const BlockRec& b) const {
+    const uint64_t departure = std::min(b.first_departure, b.first_arrival + latency);
+    return departure - static_cast<uint64_t>(cfg.f_lead);
   }
 
   // Row flags are taken when the block freezes or when its first word leaves,
   // whichever comes first, because the row set cannot change after either.
-  // The uncorrectable-row count follows the same moment.
-  void compute_flags(int64_t g) {
+  // The uncorrectable-row count follows the same moment. Callers that do not
+  // know the moment pass none; the flags are then already taken, or the block
+  // is not frozen and its first word has left.
+  void compute_flags(int64_t g, uint64_t taken = UINT64_MAX) {
     BlockRec& b = blocks[g];
     if (b.flags_ready) return;
     b.flags_ready = true;
+    b.flags_cycle = taken == UINT64_MAX ? lead_cycle(b) : taken;
     b.flags.assign(kBlockSize, 0);
     if (!b.in_window || !b.decoded) return;
 
@@ -657,8 +706,11 @@ struct RxModel::Impl {
       compute_flags(g - 1);
       after_settled = previous->second.settled;
     }
-    b.is_protected = after_settled;
-    b.settled = after_settled || clean;
+    // A stop between its first arrival and its flags takes the protection,
+    // whatever the block before it
+    b.stopped = stopped_between(b.first_arrival, b.flags_cycle);
+    b.is_protected = after_settled && !b.stopped;
+    b.settled = b.is_protected || clean;
     if (!b.is_protected) return;
     b.flags = rows;
     for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
@@ -747,7 +799,7 @@ struct RxModel::Impl {
       ++counters.frames_out;
     }
     // Row flags of every block this word touches are final now
-    touch_blocks(w.frame, w.index);
+    touch_blocks(w.frame, w.index, w.departure, w.arrival);
     fr.departed_words = std::max<uint64_t>(fr.departed_words, w.index + 1);
 
     // Client words whose last byte has left
@@ -759,7 +811,7 @@ struct RxModel::Impl {
     if (w.index == kFrameWords - 1) frames.erase(w.frame);
   }
 
-  void touch_blocks(int64_t frame, int index) {
+  void touch_blocks(int64_t frame, int index, uint64_t departure, uint64_t arrival) {
     const auto& places = frame_places();
     const int64_t mf = frame / kMfFrames;
     const int f = static_cast<int>(frame % kMfFrames);
@@ -770,8 +822,10 @@ struct RxModel::Impl {
       const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
       auto it = blocks.find(g);
       if (it == blocks.end()) continue;
-      if (!it->second.complete) it->second.departed_early = true;
-      if (it->second.in_window) compute_flags(g);
+      BlockRec& b = it->second;
+      if (!b.complete) b.departed_early = true;
+      if (b.started && b.first_arrival == arrival) b.first_departure = std::min(b.first_departure, departure);
+      if (b.in_window) compute_flags(g, lead_cycle(b));
     }
   }
 
@@ -860,7 +914,10 @@ void RxModel::push(uint64_t cycle, const Word& word) {
   if (cycle < impl_->now) throw std::runtime_error("arrival before the model's time");
   impl_->started = true;
   impl_->last_push = cycle;
+  impl_->arrival_pending = impl_->have_position;
+  impl_->pending_cycle = cycle;
   impl_->advance(cycle);
+  impl_->arrival_pending = false;
   impl_->line_word(cycle, word);
   impl_->advance(cycle);
 }

@@ -107,8 +107,9 @@ RunResult run(const Options& o, const std::string& seed, int passes, int veto) {
     }
   };
 
-  // Six more frames give the last compared blocks their four periods
-  for (uint64_t f = 0; f < frames + 6; ++f) {
+  // Twelve more frames give the last compared blocks their four periods and take
+  // their row flags before the final line stop, which would leave them unprotected
+  for (uint64_t f = 0; f < frames + 12; ++f) {
     std::vector<Word> payload(kPayloadWords);
     for (Word& w : payload)
       for (uint64_t& x : w.w) x = data.next();

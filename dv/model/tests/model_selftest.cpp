@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -1018,7 +1019,10 @@ void test_link_first_block() {
   RxConfig rc = staircase_config();
   Link link(rc, "first block");
   link.ber = 1e-3;
-  const int frames = 24;
+  const int frames = 32;
+  // The final line stop takes the protection from the blocks whose row flags are
+  // taken after it, about the last 2,300 line words, so the last 11 frames are left out
+  const int tail = 11;
   for (int f = 0; f < frames; ++f) link.send(kPayloadWords, Mode::kStaircase);
   link.finish();
   const Delivery d = compare(link);
@@ -1040,7 +1044,7 @@ void test_link_first_block() {
         ++frame;
         word = 0;
       }
-      if (frame < 0 || frame >= frames - 3) break;
+      if (frame < 0 || frame >= frames - tail) break;
       if (!(g.user & kUserUnprotected)) {
         first_protected = block_of(frame, kWordBytes * word);
         break;
@@ -1058,7 +1062,7 @@ void test_link_first_block() {
       ++frame;
       word = 0;
     }
-    if (frame < 0 || frame >= frames - 3) break;
+    if (frame < 0 || frame >= frames - tail) break;
     const int low = block_of(frame, kWordBytes * word);
     const int high = block_of(frame, kWordBytes * word + kWordBytes - 1);
     Word diff = link.sent[frame][word];
@@ -1084,9 +1088,8 @@ void test_link_first_block() {
 
 // Loss of frame with a half-decoded window at 4.5e-3: random words from the middle
 // of frame 30 for 26 frames, then the same stream again. No wrong word may reach the
-// client without a flag, before the flush, around it or after the relock. The last
-// six frames are left out, because the final line stop leaves the last blocks with
-// fewer periods.
+// client without a flag, before the flush, around it, after the relock or in the
+// last blocks, whose protection the final line stop takes.
 void test_link_lof_half_decoded() {
   RxConfig rc = staircase_config();
   Link link(rc, "lof half decoded");
@@ -1137,7 +1140,7 @@ void test_link_lof_half_decoded() {
     diff ^= g.data;
     ++matched;
     // The line stops after the last frame, which cuts the decoding of the last
-    // complete blocks short; their words are counted apart
+    // complete blocks short; their words are counted apart, and flagged too
     if (frame >= 124)
       tail_unflagged_wrong += diff.popcount() && !flagged;
     else
@@ -1147,12 +1150,12 @@ void test_link_lof_half_decoded() {
   }
   const Counters k = link.rx.counters();
   check(k.flushes >= 2 && k.oof_events == 1 && matched > 60 * kPayloadWords && unflagged_wrong == 0 &&
-            unknown_unflagged == 0 && protected_after > 0,
+            tail_unflagged_wrong == 0 && unknown_unflagged == 0 && protected_after > 0,
         "loss of frame with a half-decoded window: " + std::to_string(matched) + " words matched, " +
             std::to_string(unflagged_wrong) + " unflagged wrong, " + std::to_string(unknown) + " noise words (" +
             std::to_string(unknown_unflagged) + " unflagged), " + std::to_string(protected_after) +
             " protected after the relock, flushes " + std::to_string(k.flushes) + "; " +
-            std::to_string(tail_unflagged_wrong) + " unflagged wrong in the last six frames, not checked");
+            std::to_string(tail_unflagged_wrong) + " unflagged wrong in the last six frames");
 }
 
 void test_link_stop_and_overflow() {
@@ -1184,9 +1187,10 @@ void test_link_stop_and_overflow() {
 
   // The block in mid-arrival at the stop (block 6, frame 11 slot 244 to frame 13 slot
   // 241) starts to leave before it is complete, so every word of it is flagged, also
-  // after the stop. Block 7 is decoded but pairs with it, so it is flagged too, and
-  // at BER 0 it freezes clean and block 8 is protected again. After the lock, block
-  // 2 is the first whole block and block 4 the first protected one.
+  // after the stop. Blocks 4 and 5 take their row flags during the stop, so they lose
+  // their protection. Block 7 is decoded but pairs with block 6, so it is flagged too,
+  // and at BER 0 it freezes clean and block 8 is protected again. After the lock,
+  // block 2 is the first whole block and block 4 the first protected one.
   auto block_of = [](int frame, int byte) {
     const int row = byte / (kInfoBytes - kOhBytes);
     const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
@@ -1202,23 +1206,23 @@ void test_link_stop_and_overflow() {
     const int low = block_of(frame, kWordBytes * word);
     const int high = block_of(frame, kWordBytes * word + kWordBytes - 1);
     const bool flagged = (g.user & kUserUnprotected) != 0;
-    if (low <= 6 && high >= 6) {
+    if (low <= 6 && high >= 4) {
       ++in_stopped;
       stopped_flagged += flagged;
     } else if (low <= 7 && high >= 7) {
       ++next;
       next_flagged += flagged;
-    } else if (low >= 4 && high <= 9) {
+    } else if (low >= 8 && high <= 9) {
       ++around;
       around_flagged += flagged;
     }
     ++word;
   }
-  check(in_stopped > 400 && stopped_flagged == in_stopped && next > 400 && next_flagged == next && around > 1000 &&
+  check(in_stopped > 1200 && stopped_flagged == in_stopped && next > 400 && next_flagged == next && around > 600 &&
             around_flagged == 0,
-        "line stop: the block in mid-arrival and the block after it are flagged whole (" +
+        "line stop: blocks 4 to 6 and the block after them are flagged whole (" +
             std::to_string(stopped_flagged) + " of " + std::to_string(in_stopped) + ", " +
-            std::to_string(next_flagged) + " of " + std::to_string(next) + "), blocks 4, 5, 8 and 9 are not (" +
+            std::to_string(next_flagged) + " of " + std::to_string(next) + "), blocks 8 and 9 are not (" +
             std::to_string(around_flagged) + " of " + std::to_string(around) + ")");
 
   // L above the memory at one word a cycle: words leave early, flagged
@@ -1309,13 +1313,170 @@ void test_link_modes() {
   const Delivery first_mf = compare(back, 0, sent_back - kMfFrames + 2, 0);
   check(first_mf.words > 200 * kPayloadWords && first_mf.unprotected == first_mf.words && first_mf.rs == 0,
         "RS stream before the first vote: undecoded and flagged unprotected: " + describe(first_mf));
-  const Delivery all_after = compare(back, 0, 4, kMfFrames + 5);
+  // The last 11 frames lose their protection to the final line stop
+  const Delivery all_after = compare(back, 0, 11, kMfFrames + 5);
   check(back.rx.status().mode == Mode::kStaircase && all_after.bit_errors == 0 && all_after.flagged == 0 &&
             all_after.unprotected == 0 && all_after.rs > 0 && all_after.rs < all_after.words,
         "RS to staircase under traffic, chain start protected: " + describe(all_after));
 }
 
 }  // namespace
+
+// Line stop of a given length in the middle of block 8, with a stall pattern in
+// that block so that it cannot settle
+struct GapRun {
+  std::vector<ClientOut> got;
+  std::vector<uint64_t> arrivals;
+  Counters counters;
+  int first_frame = -1;
+};
+
+constexpr int kGapBlock = 8;
+
+// First line word of a block, at bit offset 0 from frame 0
+int block_first_word(int64_t block) {
+  const int64_t u = block * kBlockSize;
+  return static_cast<int>((u / kSlotsPerFrame) * kFrameWords +
+                          slot_bit_position(static_cast<int>(u % kSlotsPerFrame), 0) / kWordBits);
+}
+
+GapRun run_with_gap(int idle_cycles) {
+  Link link(staircase_config(), "line stop");
+  const int last_before = block_first_word(kGapBlock) + 100;
+  for (int f = 0; f < 40; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    link.sent.push_back(payload);
+    FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    for (int r : {20, 30, 40, 50})
+      for (int c : {100, 150, 200, 250}) {
+        const int u = kGapBlock * kBlockSize + r;
+        if (u / kSlotsPerFrame != f) continue;
+        const int n = slot_bit_position(u % kSlotsPerFrame, c);
+        line[n / kWordBits].flip_bit(n % kWordBits);
+      }
+    for (int i = 0; i < kFrameWords; ++i) {
+      link.push_word(line[i]);
+      if (f * kFrameWords + i == last_before)
+        for (int k = 0; k < idle_cycles; ++k) link.rx.advance(link.cycle++);
+    }
+  }
+  link.finish();
+  GapRun run;
+  run.got = link.got;
+  run.arrivals = link.arrivals;
+  run.counters = link.rx.counters();
+  run.first_frame = compare(link).first_frame;
+  return run;
+}
+
+// Blocks whose row flags are taken while the line is stopped by the gap, worked
+// out from the arrivals: flags are taken at the period start at which a block
+// freezes or F_LEAD cycles before its first word leaves, whichever is first
+std::vector<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
+  std::vector<int64_t> hit;
+  uint64_t stop_begin = 0, stop_end = 0;
+  for (size_t i = 1; i < run.arrivals.size(); ++i) {
+    if (run.arrivals[i] - run.arrivals[i - 1] - 1 < static_cast<uint64_t>(rc.t_stop)) continue;
+    stop_begin = run.arrivals[i - 1] + rc.t_stop;
+    stop_end = run.arrivals[i];
+  }
+  if (stop_end == 0) return hit;
+  auto arrival = [&](int64_t block) {
+    const size_t w = static_cast<size_t>(block_first_word(block));
+    return w < run.arrivals.size() ? run.arrivals[w] : UINT64_MAX;
+  };
+  for (int64_t j = 1; arrival(j + 5) != UINT64_MAX; ++j) {
+    const uint64_t first = arrival(j);
+    const uint64_t departure = first + rc.latency;
+    uint64_t taken = departure - rc.f_lead;
+    for (int64_t k = j; arrival(k + 1) != UINT64_MAX; ++k) {
+      const uint64_t s = arrival(k + 1);
+      if (j <= k - 4 || departure < s + rc.t_sched) {
+        taken = std::min(taken, s);
+        break;
+      }
+    }
+    if (first < stop_end && taken >= stop_begin) hit.push_back(j);
+  }
+  return hit;
+}
+
+void test_link_line_stop() {
+  const RxConfig rc = staircase_config();
+  auto block_of = [](int frame, int byte) {
+    const int row = byte / (kInfoBytes - kOhBytes);
+    const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
+    return static_cast<int64_t>((kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize);
+  };
+  const GapRun reference = run_with_gap(0);
+
+  // Blocks 8 and 9 carry the stall rows, and with the line running all are protected
+  uint64_t ref_uncorrectable = 0;
+  for (const ClientOut& c : reference.got) ref_uncorrectable += (c.user & kUserUncorrectable) != 0;
+  check(reference.counters.uncorrectable_rows == 8 && ref_uncorrectable > 0 && reference.first_frame >= 0,
+        "line stop reference: " + std::to_string(reference.counters.uncorrectable_rows) + " rows counted, " +
+            std::to_string(ref_uncorrectable) + " words flagged uncorrectable");
+
+  for (int idle : {rc.t_stop - 1, rc.t_stop, 400}) {
+    const GapRun run = run_with_gap(idle);
+    const std::vector<int64_t> hit = blocks_stopped(run, rc);
+    // Block 8 cannot settle, block 9 follows it and has the stall columns, so block
+    // 10 is the first that freezes clean and block 11 the first protected one
+    std::set<int64_t> unprotected(hit.begin(), hit.end());
+    if (!hit.empty()) {
+      unprotected.insert(kGapBlock + 1);
+      unprotected.insert(kGapBlock + 2);
+    }
+    const std::string name = "line idle for " + std::to_string(idle) + " cycles in block 8";
+    bool same_length = run.got.size() == reference.got.size() && run.first_frame == reference.first_frame;
+    uint64_t data_differ = 0, flags_differ = 0, in_stop = 0, after = 0, after_unprotected = 0, uncorrectable = 0;
+    std::string first_differ;
+    int frame = reference.first_frame - 1, word = 0;
+    for (size_t i = 0; same_length && i < run.got.size(); ++i) {
+      const ClientOut& g = run.got[i];
+      const ClientOut& e = reference.got[i];
+      if (g.user & kUserFrameStart) {
+        ++frame;
+        word = 0;
+      }
+      const int64_t low = block_of(frame, kWordBytes * word);
+      const int64_t high = block_of(frame, kWordBytes * word + kWordBytes - 1);
+      bool touched = false;
+      for (int64_t j = low; j <= high; ++j) touched |= unprotected.count(j) != 0;
+      const uint8_t expected = touched ? static_cast<uint8_t>((e.user & ~kUserUncorrectable) | kUserUnprotected) : e.user;
+      data_differ += g.data != e.data;
+      if (g.user != expected) {
+        if (!flags_differ)
+          first_differ = ", first at frame " + std::to_string(frame) + " word " + std::to_string(word) + " tuser " +
+                         std::to_string(g.user) + " expected " + std::to_string(expected);
+        ++flags_differ;
+      }
+      in_stop += touched;
+      if (low > kGapBlock + 2 && high <= kGapBlock + 6) {
+        ++after;
+        after_unprotected += (g.user & kUserUnprotected) != 0;
+      }
+      uncorrectable += (g.user & kUserUncorrectable) != 0;
+      ++word;
+    }
+    std::string blocks;
+    for (int64_t j : hit) blocks += " " + std::to_string(j);
+    const bool stopped = idle >= rc.t_stop;
+    const bool hit_ok = stopped ? hit.size() >= 4 && unprotected.count(kGapBlock) && !unprotected.count(kGapBlock - 6)
+                                : hit.empty();
+    const uint64_t rows = stopped ? 0 : 8;
+    check(same_length && hit_ok && data_differ == 0 && flags_differ == 0 && run.counters.uncorrectable_rows == rows &&
+              (stopped ? uncorrectable == 0 && in_stop > 2000 : uncorrectable == ref_uncorrectable) && after > 1000 &&
+              after_unprotected == 0,
+          name + ": blocks stopped" + (blocks.empty() ? " none" : blocks) + ", " + std::to_string(in_stop) +
+              " words expected unprotected, " + std::to_string(flags_differ) + " flags and " +
+              std::to_string(data_differ) + " data differ from the expectation" + first_differ + ", rows counted " +
+              std::to_string(run.counters.uncorrectable_rows) + ", " + std::to_string(after_unprotected) + " of " +
+              std::to_string(after) + " words of blocks 11 to 14 unprotected");
+  }
+}
 
 int main() {
   test_fields();
@@ -1342,6 +1503,7 @@ int main() {
   test_link_lof_half_decoded();
   test_link_fas_loss();
   test_link_stop_and_overflow();
+  test_link_line_stop();
   test_link_modes();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
