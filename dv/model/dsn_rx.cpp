@@ -215,7 +215,9 @@ struct RxModel::Impl {
     bool settled = false;
     bool flags_ready = false;
     bool stopped = false;            // the line stopped before its flags were taken
-    uint64_t flags_cycle = 0;
+    bool rows_taken = false;         // row-set state read at the freeze
+    bool clean = false;
+    std::vector<uint8_t> rows;
     uint64_t first_departure = UINT64_MAX;  // known once its first word has left
     std::vector<uint8_t> flags;
     bool chain_start = false;
@@ -270,7 +272,7 @@ struct RxModel::Impl {
       b.retired = true;
       if (b.frozen || (b.started && now + cfg.f_lead >= b.first_arrival + latency)) {
         // Its flags are final, so take them before the window goes
-        if (b.in_window) compute_flags(kv.first, lead_cycle(b));
+        if (b.in_window) take_rows(kv.first);
         continue;
       }
       b.decoded = false;
@@ -616,7 +618,7 @@ struct RxModel::Impl {
     for (auto& kv : blocks) {
       if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
-      if (kv.first <= k - 4 || by_time) freeze_block(kv.first, p.start);
+      if (kv.first <= k - 4 || by_time) freeze_block(kv.first);
     }
     WindowConfig wc = window.config();
     wc.passes = p.passes;
@@ -646,11 +648,10 @@ struct RxModel::Impl {
     apply_flips();
   }
 
-  void freeze_block(int64_t g, uint64_t period_start) {
+  void freeze_block(int64_t g) {
     window.freeze(g);
-    BlockRec& b = blocks[g];
-    compute_flags(g, std::min(period_start, lead_cycle(b)));
-    b.frozen = true;
+    take_rows(g);
+    blocks[g].frozen = true;
   }
 
   // Line stops -------------------------------------------------------------------
@@ -682,24 +683,31 @@ struct RxModel::Impl {
     return departure - static_cast<uint64_t>(cfg.f_lead);
   }
 
-  // Row flags are taken when the block freezes or when its first word leaves,
-  // whichever comes first, because the row set cannot change after either.
-  // The uncorrectable-row count follows the same moment. Callers that do not
-  // know the moment pass none; the flags are then already taken, or the block
-  // is not frozen and its first word has left.
-  void compute_flags(int64_t g, uint64_t taken = UINT64_MAX) {
+  // The row set cannot change once the block freezes, so its state is read
+  // then, also for a block that a flush keeps
+  void take_rows(int64_t g) {
+    BlockRec& b = blocks[g];
+    if (b.rows_taken || !b.in_window || !b.decoded) return;
+    b.rows_taken = true;
+    b.rows = window.nonzero_components(g);
+    b.clean = true;
+    for (uint8_t f : b.rows) b.clean &= f == 0;
+  }
+
+  // Row flags and protection are taken F_LEAD cycles before the first word of
+  // the block leaves. The model decides them when its first word leaves, or
+  // later when a word or the next block asks, since only then is every stop up
+  // to that cycle known. UNCORR_ROWS counts the flags of protected blocks.
+  void compute_flags(int64_t g) {
     BlockRec& b = blocks[g];
     if (b.flags_ready) return;
+    take_rows(g);
     b.flags_ready = true;
-    b.flags_cycle = taken == UINT64_MAX ? lead_cycle(b) : taken;
     b.flags.assign(kBlockSize, 0);
     if (!b.in_window || !b.decoded) return;
 
     // A decoded block is protected after a chain start or a settled block, and
     // settles when it is protected or freezes with every row component zero
-    const std::vector<uint8_t> rows = window.nonzero_components(g);
-    bool clean = true;
-    for (uint8_t f : rows) clean &= f == 0;
     bool after_settled = b.chain_start;
     auto previous = blocks.find(g - 1);
     if (!after_settled && previous != blocks.end()) {
@@ -708,11 +716,11 @@ struct RxModel::Impl {
     }
     // A stop between its first arrival and its flags takes the protection,
     // whatever the block before it
-    b.stopped = stopped_between(b.first_arrival, b.flags_cycle);
+    b.stopped = stopped_between(b.first_arrival, lead_cycle(b));
     b.is_protected = after_settled && !b.stopped;
-    b.settled = b.is_protected || clean;
+    b.settled = b.is_protected || b.clean;
     if (!b.is_protected) return;
-    b.flags = rows;
+    b.flags = b.rows;
     for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
   }
 
@@ -825,7 +833,7 @@ struct RxModel::Impl {
       BlockRec& b = it->second;
       if (!b.complete) b.departed_early = true;
       if (b.started && b.first_arrival == arrival) b.first_departure = std::min(b.first_departure, departure);
-      if (b.in_window) compute_flags(g, lead_cycle(b));
+      if (b.in_window) compute_flags(g);
     }
   }
 

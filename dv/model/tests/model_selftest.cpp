@@ -1371,9 +1371,8 @@ GapRun run_with_gap(int idle_cycles) {
   return run;
 }
 
-// Blocks whose row flags are taken while the line is stopped by the gap, worked
-// out from the arrivals: flags are taken at the period start at which a block
-// freezes or F_LEAD cycles before its first word leaves, whichever is first
+// Blocks that the gap reaches between the arrival of their first word and the
+// taking of their row flags, F_LEAD cycles before that word leaves
 std::vector<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
   std::vector<int64_t> hit;
   uint64_t stop_begin = 0, stop_end = 0;
@@ -1389,15 +1388,7 @@ std::vector<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
   };
   for (int64_t j = 1; arrival(j + 5) != UINT64_MAX; ++j) {
     const uint64_t first = arrival(j);
-    const uint64_t departure = first + rc.latency;
-    uint64_t taken = departure - rc.f_lead;
-    for (int64_t k = j; arrival(k + 1) != UINT64_MAX; ++k) {
-      const uint64_t s = arrival(k + 1);
-      if (j <= k - 4 || departure < s + rc.t_sched) {
-        taken = std::min(taken, s);
-        break;
-      }
-    }
+    const uint64_t taken = first + rc.latency - rc.f_lead;
     if (first < stop_end && taken >= stop_begin) hit.push_back(j);
   }
   return hit;
