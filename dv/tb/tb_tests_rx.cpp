@@ -111,7 +111,9 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   const uint64_t first_protected = dsn::kMfFrames + (rs ? 0 : 12);
   WordTally before;
   WordTally after;
-  // The drain stops the line, and the block in mid-arrival then leaves unprotected
+  // The drain stops the line. The block in mid-arrival then leaves unprotected, and
+  // so do the blocks whose row flags are taken after the stop, those that began to
+  // arrive less than L - F_LEAD - T_STOP cycles before it, in all about 11 frames
   uint64_t tail_frame = UINT64_MAX;
   b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
     const uint64_t frame = place.frame_word / kFrame;
@@ -140,12 +142,12 @@ void lock_cold(Result& r, const RunOptions& o, Mode mode, double ber) {
   // Protection starts a few blocks into multiframe 1, so the run goes on long enough
   // to tally more than 20 protected frames after it
   run_to_mfas(b, 20);
-  run_frames(b, 18);
+  run_frames(b, 26);
   status = b.read(DSN_REG_STATUS);
   r.check(((status & DSN_STATUS_RX_RS_MASK) != 0) == rs, "receive mode after the vote: STATUS 0x%02x", status);
   r.check(((b.read(DSN_REG_RX_MODE) >> 8) & 1) == static_cast<uint32_t>(rs), "RX_MODE bit 8 after the vote");
   r.check(b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_RX_MODE_MASK || !rs, "IRQ_STATUS bit 8 not set by the change to RS");
-  tail_frame = b.tx.line_words() / kFrame - 4;
+  tail_frame = b.tx.line_words() / kFrame - 12;
   finish_loop(r, b, false);
 
   r.note("multiframe 0, before the first vote:");
@@ -312,6 +314,150 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
 
 void test_row_flags_gapped(Result& r, const RunOptions& o) { row_flags_gapped(r, o, 2541); }
 void test_row_flags_gapped_l3561(Result& r, const RunOptions& o) { row_flags_gapped(r, o, 3561); }
+
+// ---------------------------------------------------------------------------
+// Short line stops at the operating point
+
+constexpr uint64_t kStopCycles = 256;  // T_STOP
+constexpr uint64_t kFlagLead = 6;      // F_LEAD
+
+// Blocks of the first and last byte of a client word, counted from transmit frame 0
+struct BlockSpan {
+  int64_t low;
+  int64_t high;
+};
+
+BlockSpan payload_blocks(const PayloadPlace& place) {
+  auto block_of = [&](int byte) {
+    const int q = place.index * dsn::kWordBytes + byte;
+    const int per_row = dsn::kInfoBytes - dsn::kOhBytes;
+    const int slot = (8 * (dsn::kOhBytes + q % per_row)) / dsn::kSlotInfoBits;
+    const int64_t frame = static_cast<int64_t>(place.frame_word / kFrame);
+    return (dsn::kSlotsPerFrame * frame + dsn::kSlotsPerRow * (q / per_row) + slot) / dsn::kBlockSize;
+  };
+  return {block_of(0), block_of(dsn::kWordBytes - 1)};
+}
+
+// Cycle in which the row flags of `block` are taken, F_LEAD before its first word leaves
+uint64_t flags_cycle(const Bench& b, int64_t block) {
+  return b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + b.latency - kFlagLead;
+}
+
+// The line stops for `idle` cycles in the middle of a block, after the warm-up. Every
+// block whose flags are taken while the line is stopped must leave unprotected, and
+// after the stop protection must return; a gap below T_STOP must change nothing.
+void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
+  Bench b(r, o, 130 * kFrame * 4);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  struct Seen {
+    BlockSpan span;
+    uint8_t user;
+  };
+  std::vector<Seen> seen;
+  const auto tallied = b.rule.on_word;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    tallied(out, place);
+    seen.push_back({payload_blocks(place), out.user});
+  };
+  run_frames(b, 60);
+
+  // Middle of the block now arriving
+  const int64_t block =
+      static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize)) + 2;
+  const uint64_t middle = period_start_word(b, block) + 254;
+  b.run_until([&] { return b.line.words_out() >= middle; }, 8 * kFrame, "middle of a block");
+  const uint64_t stop_word = b.line.words_out();
+  b.line_stopped = true;
+  b.run(idle);
+  b.line_stopped = false;
+  b.run_until([&] { return b.line.words_out() > stop_word; }, 64, "line resumed");
+  const uint64_t last = b.line.arrival_of_bit((stop_word - 1) * dsn::kWordBits);
+  const uint64_t next = b.line.arrival_of_bit(stop_word * dsn::kWordBits);
+  r.check(next - last - 1 == idle, "the line was idle for %llu cycles, %llu intended",
+          static_cast<unsigned long long>(next - last - 1), static_cast<unsigned long long>(idle));
+  run_frames(b, 44);
+
+  // Blocks whose flags are taken from the first stopped cycle to the arrival that
+  // ends the stop, which is not stopped itself
+  const bool stopped = next - last - 1 >= kStopCycles;
+  const uint64_t stop_begin = last + kStopCycles;
+  std::vector<int64_t> hit;
+  bool on_edge = false;
+  for (int64_t j = block - 8; stopped && j <= block + 2; ++j) {
+    const uint64_t first = b.line.arrival_of_bit(stream_bit(b, j, 0, 0));
+    const uint64_t taken = flags_cycle(b, j);
+    on_edge |= taken == stop_begin || first == next;
+    if (first < next && taken >= stop_begin) hit.push_back(j);
+  }
+  r.check(!on_edge, "a block takes its flags in the first stopped cycle or arrives as the stop ends, "
+          "so the test sits on an edge that it does not mean to test");
+  const int64_t last_hit = hit.empty() ? block : hit.back();
+
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+
+  // Words by block
+  uint64_t hit_words = 0, hit_unprotected = 0, near_words = 0, near_unprotected = 0;
+  uint64_t after_words = 0, after_unprotected = 0;
+  int64_t first_protected = -1;
+  for (const Seen& word : seen) {
+    const bool unprotected = word.user & dsn::kUserUnprotected;
+    bool in_hit = false;
+    for (int64_t j : hit) in_hit |= word.span.low <= j && word.span.high >= j;
+    if (in_hit) {
+      ++hit_words;
+      hit_unprotected += unprotected;
+    }
+    if (word.span.low >= block - 6 && word.span.high <= block + 6) {
+      ++near_words;
+      near_unprotected += unprotected;
+    }
+    if (word.span.low > last_hit && !unprotected && first_protected < 0) first_protected = word.span.low;
+    if (word.span.low >= last_hit + 6 && word.span.high <= last_hit + 14) {
+      ++after_words;
+      after_unprotected += unprotected;
+    }
+  }
+
+  std::string blocks;
+  for (int64_t j : hit) blocks += " " + std::to_string(j);
+  r.note("line idle %llu cycles from cycle %llu in block %lld; blocks whose flags were taken while stopped:%s; "
+         "%llu of their %llu words unprotected; first protected block after them %lld; "
+         "%llu of %llu words of blocks %lld to %lld unprotected; UNCORR_ROWS in the model %llu",
+         static_cast<unsigned long long>(next - last - 1), static_cast<unsigned long long>(last + 1),
+         static_cast<long long>(block), blocks.empty() ? " none" : blocks.c_str(),
+         static_cast<unsigned long long>(hit_unprotected), static_cast<unsigned long long>(hit_words),
+         static_cast<long long>(first_protected), static_cast<unsigned long long>(after_unprotected),
+         static_cast<unsigned long long>(after_words), static_cast<long long>(last_hit + 6),
+         static_cast<long long>(last_hit + 14), static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+
+  r.check(b.rx.mismatched() == 0 && b.rx.matched() > 80 * dsn::kPayloadWords, "%llu words matched, %llu differ",
+          static_cast<unsigned long long>(b.rx.matched()), static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
+  if (stopped) {
+    r.check(hit.size() >= 4 && std::find(hit.begin(), hit.end(), block) != hit.end(),
+            "only %zu blocks take their flags during the stop", hit.size());
+    r.check(hit_words > 3 * 2 * dsn::kPayloadWords && hit_unprotected == hit_words,
+            "%llu of %llu words of the blocks whose flags were taken during the stop left protected",
+            static_cast<unsigned long long>(hit_words - hit_unprotected), static_cast<unsigned long long>(hit_words));
+  } else {
+    r.check(hit.empty(), "the line stopped");
+    r.check(near_words > 10 * 2 * dsn::kPayloadWords && near_unprotected == 0,
+            "%llu of %llu words of the blocks around a gap below T_STOP left unprotected",
+            static_cast<unsigned long long>(near_unprotected), static_cast<unsigned long long>(near_words));
+  }
+  r.check(after_words > 6 * 2 * dsn::kPayloadWords && after_unprotected == 0,
+          "protection has not returned: %llu of %llu words of blocks %lld to %lld unprotected",
+          static_cast<unsigned long long>(after_unprotected), static_cast<unsigned long long>(after_words),
+          static_cast<long long>(last_hit + 6), static_cast<long long>(last_hit + 14));
+}
+
+void test_line_stop_short(Result& r, const RunOptions& o) { line_stop_short(r, o, 400); }
+void test_line_stop_at_t_stop(Result& r, const RunOptions& o) { line_stop_short(r, o, kStopCycles); }
+void test_line_stop_below_t_stop(Result& r, const RunOptions& o) { line_stop_short(r, o, kStopCycles - 1); }
 
 // ---------------------------------------------------------------------------
 // Mode switch under traffic
@@ -718,6 +864,9 @@ const std::vector<TestCase>& rx_test_cases() {
       {"lof_half_decoded_window", test_lof_half_decoded_window, Set::kCi},
       {"row_flags_gapped", test_row_flags_gapped, Set::kCi},
       {"row_flags_gapped_l3561", test_row_flags_gapped_l3561, Set::kCi},
+      {"line_stop_short", test_line_stop_short, Set::kCi},
+      {"line_stop_at_t_stop", test_line_stop_at_t_stop, Set::kCi},
+      {"line_stop_below_t_stop", test_line_stop_below_t_stop, Set::kCi},
       {"mode_switch_start", test_mode_switch_start, Set::kCi},
       {"mode_switch_middle", test_mode_switch_middle, Set::kCi},
       {"mode_switch_last", test_mode_switch_last, Set::kCi},
