@@ -216,6 +216,7 @@ struct RxModel::Impl {
     bool flags_ready = false;
     bool stopped = false;            // the line stopped before its flags were taken
     bool rows_taken = false;         // row-set state read at the freeze
+    uint64_t freeze_cycle = 0;
     bool clean = false;
     std::vector<uint8_t> rows;
     uint64_t first_departure = UINT64_MAX;  // known once its first word has left
@@ -272,7 +273,7 @@ struct RxModel::Impl {
       b.retired = true;
       if (b.frozen || (b.started && now + cfg.f_lead >= b.first_arrival + latency)) {
         // Its flags are final, so take them before the window goes
-        if (b.in_window) take_rows(kv.first);
+        if (b.in_window) take_rows(kv.first, lead_cycle(b));
         continue;
       }
       b.decoded = false;
@@ -618,7 +619,7 @@ struct RxModel::Impl {
     for (auto& kv : blocks) {
       if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
-      if (kv.first <= k - 4 || by_time) freeze_block(kv.first);
+      if (kv.first <= k - 4 || by_time) freeze_block(kv.first, p.start);
     }
     WindowConfig wc = window.config();
     wc.passes = p.passes;
@@ -648,10 +649,11 @@ struct RxModel::Impl {
     apply_flips();
   }
 
-  void freeze_block(int64_t g) {
+  void freeze_block(int64_t g, uint64_t period_start) {
     window.freeze(g);
-    take_rows(g);
-    blocks[g].frozen = true;
+    BlockRec& b = blocks[g];
+    take_rows(g, std::min(period_start, lead_cycle(b)));
+    b.frozen = true;
   }
 
   // Line stops -------------------------------------------------------------------
@@ -684,11 +686,13 @@ struct RxModel::Impl {
   }
 
   // The row set cannot change once the block freezes, so its state is read
-  // then, also for a block that a flush keeps
-  void take_rows(int64_t g) {
+  // then, also for a block that a flush keeps. A block that is not frozen at a
+  // period start freezes F_LEAD cycles before its first word leaves.
+  void take_rows(int64_t g, uint64_t freeze_cycle) {
     BlockRec& b = blocks[g];
     if (b.rows_taken || !b.in_window || !b.decoded) return;
     b.rows_taken = true;
+    b.freeze_cycle = freeze_cycle;
     b.rows = window.nonzero_components(g);
     b.clean = true;
     for (uint8_t f : b.rows) b.clean &= f == 0;
@@ -697,11 +701,13 @@ struct RxModel::Impl {
   // Row flags and protection are taken F_LEAD cycles before the first word of
   // the block leaves. The model decides them when its first word leaves, or
   // later when a word or the next block asks, since only then is every stop up
-  // to that cycle known. UNCORR_ROWS counts the flags of protected blocks.
+  // to that cycle known. UNCORR_ROWS counts the rows at the freeze with the
+  // protection as it stands then, so a block that a later stop leaves
+  // unprotected keeps its rows in the count.
   void compute_flags(int64_t g) {
     BlockRec& b = blocks[g];
     if (b.flags_ready) return;
-    take_rows(g);
+    take_rows(g, lead_cycle(b));
     b.flags_ready = true;
     b.flags.assign(kBlockSize, 0);
     if (!b.in_window || !b.decoded) return;
@@ -719,9 +725,9 @@ struct RxModel::Impl {
     b.stopped = stopped_between(b.first_arrival, lead_cycle(b));
     b.is_protected = after_settled && !b.stopped;
     b.settled = b.is_protected || b.clean;
-    if (!b.is_protected) return;
-    b.flags = b.rows;
-    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
+    if (after_settled && !stopped_between(b.first_arrival, b.freeze_cycle))
+      for (uint8_t f : b.rows) counters.uncorrectable_rows += f;
+    if (b.is_protected) b.flags = b.rows;
   }
 
   // Corrected ones and zeros go by the bit value just before each flip. The

@@ -1394,6 +1394,101 @@ std::vector<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
   return hit;
 }
 
+// At two valid words in three and L = 2,700, block 8 freezes at the start of the
+// period of block 11, about 400 cycles before its row flags are taken. A stop that
+// begins in between takes its protection and row flags, but its stall rows were
+// counted at the freeze and stay in UNCORR_ROWS.
+struct FreezeStop {
+  std::vector<ClientOut> got;
+  Counters counters;
+  uint64_t freeze = 0;
+  uint64_t flags_taken = 0;
+  uint64_t stop_begin = 0;
+  int first_frame = -1;
+};
+
+FreezeStop run_freeze_stop(int idle_cycles) {
+  RxConfig rc = staircase_config();
+  rc.latency = 2700;
+  Link link(rc, "freeze then stop");
+  link.valid = [](uint64_t c) { return c % 3 != 2; };
+  const int freeze_word = block_first_word(kGapBlock + 3);
+  for (int f = 0; f < 44; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    link.sent.push_back(payload);
+    FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    for (int r : {20, 30, 40, 50})
+      for (int c : {100, 150, 200, 250}) {
+        const int u = kGapBlock * kBlockSize + r;
+        if (u / kSlotsPerFrame != f) continue;
+        const int n = slot_bit_position(u % kSlotsPerFrame, c);
+        line[n / kWordBits].flip_bit(n % kWordBits);
+      }
+    for (int i = 0; i < kFrameWords; ++i) {
+      link.push_word(line[i]);
+      if (f * kFrameWords + i == freeze_word + 30)
+        for (int k = 0; k < idle_cycles; ++k) link.rx.advance(link.cycle++);
+    }
+  }
+  link.finish();
+  FreezeStop run;
+  run.got = link.got;
+  run.counters = link.rx.counters();
+  run.first_frame = compare(link).first_frame;
+  run.freeze = link.arrivals[freeze_word];
+  run.flags_taken = link.arrivals[block_first_word(kGapBlock)] + rc.latency - rc.f_lead;
+  run.stop_begin = link.arrivals[freeze_word + 30] + rc.t_stop;
+  // The period before must not freeze it: its first word leaves T_SCHED or more after that start
+  const uint64_t departure = run.flags_taken + rc.f_lead;
+  const uint64_t before = link.arrivals[block_first_word(kGapBlock + 2)];
+  if (!(departure < run.freeze + rc.t_sched && departure >= before + rc.t_sched)) run.freeze = 0;
+  return run;
+}
+
+void test_link_freeze_then_stop() {
+  auto block_of = [](int frame, int byte) {
+    const int row = byte / (kInfoBytes - kOhBytes);
+    const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
+    return static_cast<int64_t>((kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize);
+  };
+  const FreezeStop reference = run_freeze_stop(0);
+  const FreezeStop run = run_freeze_stop(300);
+  // Blocks 8 to 11 lose their protection to the stop, which comes while block 11
+  // arrives. Block 11 freezes clean, so block 12 is protected again.
+  uint64_t stopped_words = 0, stopped_unprotected = 0, after_words = 0, after_unprotected = 0, uncorrectable = 0;
+  int frame = run.first_frame - 1, word = 0;
+  for (const ClientOut& g : run.got) {
+    if (g.user & kUserFrameStart) {
+      ++frame;
+      word = 0;
+    }
+    const int64_t low = block_of(frame, kWordBytes * word);
+    const int64_t high = block_of(frame, kWordBytes * word + kWordBytes - 1);
+    if (high >= kGapBlock && low <= kGapBlock + 3) {
+      ++stopped_words;
+      stopped_unprotected += (g.user & kUserUnprotected) != 0;
+    } else if (low > kGapBlock + 3 && high <= kGapBlock + 8) {
+      ++after_words;
+      after_unprotected += (g.user & kUserUnprotected) != 0;
+    }
+    uncorrectable += (g.user & kUserUncorrectable) != 0;
+    ++word;
+  }
+  const bool timing = run.freeze > 0 && run.freeze < run.stop_begin && run.stop_begin <= run.flags_taken;
+  check(timing && reference.counters.uncorrectable_rows == 8 && run.counters.uncorrectable_rows == 4 &&
+            stopped_words > 1800 && stopped_unprotected == stopped_words && after_words > 2000 &&
+            after_unprotected == 0 && uncorrectable == 0,
+        "stop between a period-start freeze and the row flags: freeze " + std::to_string(run.freeze) + ", stop " +
+            std::to_string(run.stop_begin) + ", flags " + std::to_string(run.flags_taken) + "; rows counted " +
+            std::to_string(run.counters.uncorrectable_rows) + " (running line " +
+            std::to_string(reference.counters.uncorrectable_rows) + "); blocks 8 to 11: " +
+            std::to_string(stopped_unprotected) + " of " + std::to_string(stopped_words) +
+            " words unprotected; blocks 12 to 16: " + std::to_string(after_unprotected) + " of " +
+            std::to_string(after_words) + "; " + std::to_string(uncorrectable) + " words flagged uncorrectable");
+}
+
 void test_link_line_stop() {
   const RxConfig rc = staircase_config();
   auto block_of = [](int frame, int byte) {
@@ -1495,6 +1590,7 @@ int main() {
   test_link_fas_loss();
   test_link_stop_and_overflow();
   test_link_line_stop();
+  test_link_freeze_then_stop();
   test_link_modes();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
