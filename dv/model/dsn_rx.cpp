@@ -117,6 +117,18 @@ struct RxModel::Impl {
   uint64_t last_push = 0;
   bool started = false;
 
+  // Line stops, each from its first stopped cycle to the arrival that ends it
+  struct Stop {
+    uint64_t begin;
+    uint64_t end;
+  };
+  std::deque<Stop> stops;
+  bool any_aligned = false;
+  uint64_t last_aligned = 0;
+  // Set while push() lets time pass up to an arrival that has not been taken yet
+  bool arrival_pending = false;
+  uint64_t pending_cycle = 0;
+
   // Registers as written, taken at their boundaries
   int passes_reg;
   int veto_reg;
@@ -202,6 +214,12 @@ struct RxModel::Impl {
     bool is_protected = false;       // decided when its flags are taken
     bool settled = false;
     bool flags_ready = false;
+    bool stopped = false;            // the line stopped before its flags were taken
+    bool rows_taken = false;         // row-set state read at the freeze
+    uint64_t freeze_cycle = 0;
+    bool clean = false;
+    std::vector<uint8_t> rows;
+    uint64_t first_departure = UINT64_MAX;  // known once its first word has left
     std::vector<uint8_t> flags;
     bool chain_start = false;
     bool unknown_mode = false;       // a word arrived while the mode was unknown
@@ -255,7 +273,7 @@ struct RxModel::Impl {
       b.retired = true;
       if (b.frozen || (b.started && now + cfg.f_lead >= b.first_arrival + latency)) {
         // Its flags are final, so take them before the window goes
-        if (b.in_window) compute_flags(kv.first);
+        if (b.in_window) take_rows(kv.first, lead_cycle(b));
         continue;
       }
       b.decoded = false;
@@ -368,6 +386,7 @@ struct RxModel::Impl {
 
   void aligned_word(uint64_t cycle, const Word& raw_aligned) {
     const int i = word_in_frame;
+    note_arrival(cycle);
     Word plain = raw_aligned;
     plain ^= keystream()[i];
 
@@ -600,7 +619,7 @@ struct RxModel::Impl {
     for (auto& kv : blocks) {
       if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
-      if (kv.first <= k - 4 || by_time) freeze_block(kv.first);
+      if (kv.first <= k - 4 || by_time) freeze_block(kv.first, p.start);
     }
     WindowConfig wc = window.config();
     wc.passes = p.passes;
@@ -630,38 +649,85 @@ struct RxModel::Impl {
     apply_flips();
   }
 
-  void freeze_block(int64_t g) {
+  void freeze_block(int64_t g, uint64_t period_start) {
     window.freeze(g);
-    compute_flags(g);
-    blocks[g].frozen = true;
+    BlockRec& b = blocks[g];
+    take_rows(g, std::min(period_start, lead_cycle(b)));
+    b.frozen = true;
   }
 
-  // Row flags are taken when the block freezes or when its first word leaves,
-  // whichever comes first, because the row set cannot change after either.
-  // The uncorrectable-row count follows the same moment.
+  // Line stops -------------------------------------------------------------------
+
+  // The line is stopped from the T_STOP-th cycle in a row without an aligned
+  // arrival up to the next arrival, which is not stopped itself
+  void note_arrival(uint64_t cycle) {
+    const uint64_t t_stop = static_cast<uint64_t>(std::max(1, cfg.t_stop));
+    if (any_aligned && cycle >= last_aligned + t_stop + 1) stops.push_back({last_aligned + t_stop, cycle});
+    while (stops.size() > 64) stops.pop_front();
+    any_aligned = true;
+    last_aligned = cycle;
+  }
+
+  // Whether the line was stopped in any cycle from `from` to `to`, both included.
+  // Callers ask only about cycles up to the model's time.
+  bool stopped_between(uint64_t from, uint64_t to) const {
+    for (const Stop& s : stops)
+      if (s.begin <= to && s.end > from) return true;
+    if (!any_aligned) return false;
+    const uint64_t begin = last_aligned + static_cast<uint64_t>(std::max(1, cfg.t_stop));
+    const uint64_t end = arrival_pending ? pending_cycle : UINT64_MAX;
+    return begin < end && begin <= to && end > from;
+  }
+
+  // F_LEAD cycles before the first word of the block leaves
+  uint64_t lead_cycle(const BlockRec& b) const {
+    const uint64_t departure = std::min(b.first_departure, b.first_arrival + latency);
+    return departure - static_cast<uint64_t>(cfg.f_lead);
+  }
+
+  // The row set cannot change once the block freezes, so its state is read
+  // then, also for a block that a flush keeps. A block that is not frozen at a
+  // period start freezes F_LEAD cycles before its first word leaves.
+  void take_rows(int64_t g, uint64_t freeze_cycle) {
+    BlockRec& b = blocks[g];
+    if (b.rows_taken || !b.in_window || !b.decoded) return;
+    b.rows_taken = true;
+    b.freeze_cycle = freeze_cycle;
+    b.rows = window.nonzero_components(g);
+    b.clean = true;
+    for (uint8_t f : b.rows) b.clean &= f == 0;
+  }
+
+  // Row flags and protection are taken F_LEAD cycles before the first word of
+  // the block leaves. The model decides them when its first word leaves, or
+  // later when a word or the next block asks, since only then is every stop up
+  // to that cycle known. UNCORR_ROWS counts the rows at the freeze with the
+  // protection as it stands then, so a block that a later stop leaves
+  // unprotected keeps its rows in the count.
   void compute_flags(int64_t g) {
     BlockRec& b = blocks[g];
     if (b.flags_ready) return;
+    take_rows(g, lead_cycle(b));
     b.flags_ready = true;
     b.flags.assign(kBlockSize, 0);
     if (!b.in_window || !b.decoded) return;
 
     // A decoded block is protected after a chain start or a settled block, and
     // settles when it is protected or freezes with every row component zero
-    const std::vector<uint8_t> rows = window.nonzero_components(g);
-    bool clean = true;
-    for (uint8_t f : rows) clean &= f == 0;
     bool after_settled = b.chain_start;
     auto previous = blocks.find(g - 1);
     if (!after_settled && previous != blocks.end()) {
       compute_flags(g - 1);
       after_settled = previous->second.settled;
     }
-    b.is_protected = after_settled;
-    b.settled = after_settled || clean;
-    if (!b.is_protected) return;
-    b.flags = rows;
-    for (uint8_t f : b.flags) counters.uncorrectable_rows += f;
+    // A stop between its first arrival and its flags takes the protection,
+    // whatever the block before it
+    b.stopped = stopped_between(b.first_arrival, lead_cycle(b));
+    b.is_protected = after_settled && !b.stopped;
+    b.settled = b.is_protected || b.clean;
+    if (after_settled && !stopped_between(b.first_arrival, b.freeze_cycle))
+      for (uint8_t f : b.rows) counters.uncorrectable_rows += f;
+    if (b.is_protected) b.flags = b.rows;
   }
 
   // Corrected ones and zeros go by the bit value just before each flip. The
@@ -747,7 +813,7 @@ struct RxModel::Impl {
       ++counters.frames_out;
     }
     // Row flags of every block this word touches are final now
-    touch_blocks(w.frame, w.index);
+    touch_blocks(w.frame, w.index, w.departure, w.arrival);
     fr.departed_words = std::max<uint64_t>(fr.departed_words, w.index + 1);
 
     // Client words whose last byte has left
@@ -759,7 +825,7 @@ struct RxModel::Impl {
     if (w.index == kFrameWords - 1) frames.erase(w.frame);
   }
 
-  void touch_blocks(int64_t frame, int index) {
+  void touch_blocks(int64_t frame, int index, uint64_t departure, uint64_t arrival) {
     const auto& places = frame_places();
     const int64_t mf = frame / kMfFrames;
     const int f = static_cast<int>(frame % kMfFrames);
@@ -770,8 +836,10 @@ struct RxModel::Impl {
       const int64_t g = mf * kBlocksPerMf + u / kBlockSize;
       auto it = blocks.find(g);
       if (it == blocks.end()) continue;
-      if (!it->second.complete) it->second.departed_early = true;
-      if (it->second.in_window) compute_flags(g);
+      BlockRec& b = it->second;
+      if (!b.complete) b.departed_early = true;
+      if (b.started && b.first_arrival == arrival) b.first_departure = std::min(b.first_departure, departure);
+      if (b.in_window) compute_flags(g);
     }
   }
 
@@ -860,7 +928,10 @@ void RxModel::push(uint64_t cycle, const Word& word) {
   if (cycle < impl_->now) throw std::runtime_error("arrival before the model's time");
   impl_->started = true;
   impl_->last_push = cycle;
+  impl_->arrival_pending = impl_->have_position;
+  impl_->pending_cycle = cycle;
   impl_->advance(cycle);
+  impl_->arrival_pending = false;
   impl_->line_word(cycle, word);
   impl_->advance(cycle);
 }
