@@ -614,7 +614,7 @@ module dsn_sched_period #(
 
   flags_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flag_now && !orphan_now |-> !flags_done_q[flag_tag]);
+      flag_now && !orphan_now && !revoke_now |-> !flags_done_q[flag_tag]);
 
   // Overwrites come at block starts, far apart
   one_orphan_a :
