@@ -101,7 +101,7 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Line-stop rule not in the design | `lof_half_decoded_window`, `line_stop_short`, `line_stop_at_t_stop` and `line_stop_below_t_stop`: the design does not yet take the protection from the blocks whose row flags are taken while the line is stopped. Their words leave without the unprotected flag, some with payload errors, and their flagged rows are counted in `UNCORR_ROWS`. The model follows the specification and flags them. Every other top-level test that ends by stopping the line differs from the model in the same way in its last blocks, and `latency_line_stop` also around its 3,000-cycle stop, until the design follows the rule; those tests are not listed. This is data corruption, so the block is not fit for release. |
+| Line-stop rule not in the design | `lof_half_decoded_window` now passes on the full build and is listed for the lite build only, which has not been run. `line_stop_short`, `line_stop_at_t_stop` and `line_stop_below_t_stop`: the design does not yet take the protection from the blocks whose row flags are taken while the line is stopped. Their words leave without the unprotected flag, some with payload errors, and their flagged rows are counted in `UNCORR_ROWS`. The model follows the specification and flags them. Every other top-level test that ends by stopping the line differs from the model in the same way in its last blocks, and `latency_line_stop` also around its 3,000-cycle stop, until the design follows the rule; those tests are not listed. This is data corruption, so the block is not fit for release. |
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): the check allows eight frames of words (1,904) flagged unprotected, a bound set before the settled-block and line-stop rules. The model flags 2,403 words (3,351 at L 3,561): the partial block, the first whole block and the block after it at the lock, then the block in mid-arrival at the final line stop and the blocks whose row flags are taken after that stop begins. The design flags 1,929 in both, because it does not yet follow the line-stop rule. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
