@@ -459,6 +459,97 @@ void test_line_stop_short(Result& r, const RunOptions& o) { line_stop_short(r, o
 void test_line_stop_at_t_stop(Result& r, const RunOptions& o) { line_stop_short(r, o, kStopCycles); }
 void test_line_stop_below_t_stop(Result& r, const RunOptions& o) { line_stop_short(r, o, kStopCycles - 1); }
 
+// At two valid words in three and L = 2,700, block 8 freezes at the start of the
+// period of block 11, about 400 cycles before its row flags are taken, and a stop
+// begins in between. Its stall rows stay counted from the freeze, while its words
+// and those of blocks 9 to 11 leave unprotected and without row flags.
+void test_line_stop_after_freeze(Result& r, const RunOptions& o) {
+  constexpr uint32_t kLatency = 2700;
+  constexpr int64_t kStall = 8;
+  Bench b(r, o, 70 * kFrame * 6);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.set_rx_force(kForceStaircase);
+  b.write(DSN_REG_LATENCY, kLatency);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.read_build();
+  r.check(b.latency == kLatency, "L in use %u, %u written", b.latency, kLatency);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_pattern(Pattern::periodic(2, 3));
+  b.start_rx_model(b.rx_config());
+  for (int row : {20, 30, 40, 50})
+    for (int column : {100, 150, 200, 250}) b.line.add_burst(stream_bit(b, kStall, row, column), 1);
+  WordTally tally;
+  tally_words(b, tally);
+  struct Seen {
+    BlockSpan span;
+    uint8_t user;
+  };
+  std::vector<Seen> seen;
+  const auto tallied = b.rule.on_word;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    tallied(out, place);
+    seen.push_back({payload_blocks(place), out.user});
+  };
+
+  const uint64_t stop_word = period_start_word(b, kStall + 3) + 31;
+  b.run_until([&] { return b.line.words_out() >= stop_word; }, 40 * kFrame, "stop point");
+  b.line_stopped = true;
+  b.run(300);
+  b.line_stopped = false;
+  run_frames(b, 24);
+
+  // Freeze, stop and flag-taking of block 8, from the arrivals
+  const uint64_t last = b.line.arrival_of_bit((stop_word - 1) * dsn::kWordBits);
+  const uint64_t next = b.line.arrival_of_bit(stop_word * dsn::kWordBits);
+  const uint64_t stop_begin = last + kStopCycles;
+  const uint64_t departure = b.line.arrival_of_bit(stream_bit(b, kStall, 0, 0)) + kLatency;
+  const uint64_t freeze = freeze_cycle(b, kStall, kLatency);
+  r.note("block 8: freeze at cycle %llu, line stopped from %llu to %llu, row flags taken at %llu",
+         static_cast<unsigned long long>(freeze), static_cast<unsigned long long>(stop_begin),
+         static_cast<unsigned long long>(next), static_cast<unsigned long long>(departure - kFlagLead));
+  r.check(next - last - 1 >= kStopCycles && freeze < stop_begin && stop_begin <= departure - kFlagLead,
+          "the stop does not begin between the freeze of block 8 and its row flags");
+
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  uint64_t stopped_words = 0, stopped_unprotected = 0, after_words = 0, after_unprotected = 0, uncorrectable = 0;
+  for (const Seen& word : seen) {
+    const bool unprotected = word.user & dsn::kUserUnprotected;
+    if (word.span.high >= kStall && word.span.low <= kStall + 3) {
+      ++stopped_words;
+      stopped_unprotected += unprotected;
+    } else if (word.span.low > kStall + 3 && word.span.high <= kStall + 8) {
+      ++after_words;
+      after_unprotected += unprotected;
+    }
+    uncorrectable += (word.user & dsn::kUserUncorrectable) != 0;
+  }
+  const uint32_t rows = b.read(DSN_REG_UNCORR_ROWS);
+  r.note("blocks 8 to 11: %llu of %llu words unprotected; blocks 12 to 16: %llu of %llu; %llu words flagged "
+         "uncorrectable; UNCORR_ROWS %u, model %llu",
+         static_cast<unsigned long long>(stopped_unprotected), static_cast<unsigned long long>(stopped_words),
+         static_cast<unsigned long long>(after_unprotected), static_cast<unsigned long long>(after_words),
+         static_cast<unsigned long long>(uncorrectable), rows,
+         static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  r.check(b.rx.mismatched() == 0 && b.rx.matched() > 20 * dsn::kPayloadWords, "%llu words matched, %llu differ",
+          static_cast<unsigned long long>(b.rx.matched()), static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
+  // The four stall rows of block 8 count at its freeze; those of block 9, which the
+  // stall columns leave nonzero, would count only in a protected block
+  r.check(rows == 4, "UNCORR_ROWS reads %u, the four rows of block 8 expected", rows);
+  r.check(stopped_words > 4 * 2 * 200 && stopped_unprotected == stopped_words && uncorrectable == 0,
+          "%llu of %llu words of blocks 8 to 11 left protected, %llu words flagged uncorrectable",
+          static_cast<unsigned long long>(stopped_words - stopped_unprotected),
+          static_cast<unsigned long long>(stopped_words), static_cast<unsigned long long>(uncorrectable));
+  r.check(after_words > 4 * 2 * 200 && after_unprotected == 0,
+          "protection has not returned: %llu of %llu words of blocks 12 to 16 unprotected",
+          static_cast<unsigned long long>(after_unprotected), static_cast<unsigned long long>(after_words));
+}
+
 // ---------------------------------------------------------------------------
 // Mode switch under traffic
 
@@ -867,6 +958,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"line_stop_short", test_line_stop_short, Set::kCi},
       {"line_stop_at_t_stop", test_line_stop_at_t_stop, Set::kCi},
       {"line_stop_below_t_stop", test_line_stop_below_t_stop, Set::kCi},
+      {"line_stop_after_freeze", test_line_stop_after_freeze, Set::kCi},
       {"mode_switch_start", test_mode_switch_start, Set::kCi},
       {"mode_switch_middle", test_mode_switch_middle, Set::kCi},
       {"mode_switch_last", test_mode_switch_last, Set::kCi},
