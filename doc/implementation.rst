@@ -171,7 +171,13 @@ assembled netlist timed as one design):
      - Area (µm²)
      - Worst setup slack (ps)
      - Total negative slack (ps)
-   * - Full (``rtl/dsn_fec_syn.f``), commit 6103fff
+   * - Full (``rtl/dsn_fec_syn.f``), this release
+     - 2,833,740
+     - 418,432
+     - 472,235
+     - +41
+     - 0
+   * - Full, commit 6103fff
      - 2,831,490
      - 418,296
      - 472,309
@@ -196,7 +202,14 @@ assembled netlist timed as one design):
      - -18
      - -480
 
-The first line is the RTL of commit 6103fff with the present constraints.
+The first line is the RTL of this release, with the window memory's
+flip-combining change and the line-stop protection in the scheduler. Only
+the scheduler was synthesized again for it, and the other units were taken
+from the runs below where their elaboration matched. Its worst paths are the
+sequencer's group budget (``u_issue.budget_q``, +41 ps), then the store lanes
+from the aligner's ``out_frame`` register (+230 ps).
+
+The second line is the RTL of commit 6103fff with the present constraints.
 It misses by 18 ps at 28 endpoints, and their slacks add up to the total.
 Every one of them is a ``gather_mask`` register of one flip-combining unit
 of the window memory (``g_bank[3].g_half[0].u_rmw``), on the path from the
@@ -218,14 +231,12 @@ scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
 component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
 macros, and 19,012 cells of the top's own logic.
 
-The second line is ``make synth`` on commit ed91241, which is 6103fff with
+The third line is ``make synth`` on commit ed91241, which is 6103fff with
 the window memory's flip-combining change (see Failing paths). The window
 memory was taken from its own unit run on that RTL and every other unit
 from the run of the first line. The whole top then meets with +24 ps and
 has no failing endpoint. Its worst path runs from the aligner's
 ``out_frame`` register into a store lane (``u_store.g_lane[1].u_lane.state_q``).
-The later changes to the scheduler's issue stage and the RS decoder (commit
-d59678b) have not been synthesized as a whole top.
 
 The lite line comes from ``make synth-lite`` on commit 6103fff. It misses at
 the same 28 endpoints by the same amounts, because the window memory

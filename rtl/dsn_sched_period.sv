@@ -255,6 +255,7 @@ module dsn_sched_period #(
   // departure, and a new record clears it in its first cycle, which has an arrival.
   logic [TAGS-1:0] stop_seen_q;
   logic [TAGS-1:0] stop_mark;
+  logic [TAGS-1:0] flags_stopped_q;
 
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
@@ -443,14 +444,19 @@ module dsn_sched_period #(
   // Stop marks and revokes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_seen_q <= '0;
-      revoke_q    <= '0;
+      stop_seen_q     <= '0;
+      flags_stopped_q <= '0;
+      revoke_q        <= '0;
     end else begin
       stop_seen_q <= stop_mark;
+      // Only a stop that came after early flags revokes them
       for (int unsigned tag = 0; tag < TAGS; tag++) begin
-        if (depart_now[tag] && flags_done_q[tag] && stop_mark[tag]) begin
+        if (depart_now[tag] && flags_done_q[tag] && stop_mark[tag] && !flags_stopped_q[tag]) begin
           revoke_q[tag] <= 1'b1;
         end
+      end
+      if (flag_now && !orphan_now) begin
+        flags_stopped_q[flag_tag] <= stop_mark[flag_tag];
       end
       if (revoke_now) begin
         revoke_q[flag_tag] <= 1'b0;
@@ -644,7 +650,8 @@ module dsn_sched_period #(
 
   revoke_after_flags_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      depart_now != '0 && (depart_now & flags_done_q & stop_mark) != '0 |=> revoke_q != '0);
+      depart_now != '0 && (depart_now & flags_done_q & stop_mark & ~flags_stopped_q) != '0
+      |=> revoke_q != '0);
 
   // A block whose flags are taken while the line is stopped is marked
   stopped_marked_a :

@@ -85,7 +85,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch it changed and m35 was drawn in its place; m35 is killed (`make mutants MUTANT_IDS=m35`, alone). The whole table last ran in 2,198 s under the CI load, before that change | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +24 ps, total 0, no failing endpoint, on commit ed91241 (6103fff with the window memory's flip-combining change): 2,832,534 cells, 418,396 registers, 472,128 µm²; the later scheduler and RS decoder changes (d59678b) not synthesized as a whole top. Before that change, missed by 18 ps on the RTL of commit 6103fff: worst slack -18 ps, total -480 ps, 28 failing endpoints, all `gather_mask` registers of one of the window memory's twenty flip-combining units (`g_bank[3].g_half[0].u_rmw`), after the correction-counter change; the decode core (scheduler, store, decoders) has no failing endpoint. Before the receive changes of this release the whole top met with +136 ps. 2,831,490 cells, 418,296 registers, 472,309 µm² for the full build. Lite build on the same commit: the same 28 endpoints, -18 ps, total -480 ps; 2,510,185 cells, 380,071 registers, 428,460 µm² | `make synth`, `make synth-lite` |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +41 ps, total 0, no failing endpoint, on the RTL of this release with the line-stop protection: 2,833,740 cells, 418,432 registers, 472,235 µm² for the full build; the worst paths are the sequencer's group budget in the scheduler. Before the window memory's flip-combining change it missed by 18 ps at 28 `gather_mask` endpoints of one flip-combining unit | `make synth` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` laid out again on its changed RTL and stopped in global routing for lack of time (after the clock tree setup +122 ps and hold +8 ps, no negative slack at either corner); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
@@ -101,11 +101,10 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Line-stop rule in the design | With the design's line-stop rule, `lof_half_decoded_window`, `line_stop_below_t_stop` and `latency_line_stop` pass. `line_stop_at_t_stop` and `line_stop_after_freeze` stop on the scheduler assertion `flags_once_a` some hundred cycles after the stop, and `line_stop_short` fails in cycle 0 because `rx_client_tlast_o` or `rx_client_tuser_o` is high from the random start while `rx_client_tvalid_o` is low, so the checks of the blocks whose row flags are taken during a stop have not passed on the design. |
-| Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): the check allows eight frames of words (1,904) flagged unprotected, a bound set before the settled-block and line-stop rules. The model flags 2,403 words (3,351 at L 3,561): the partial block, the first whole block and the block after it at the lock, then the block in mid-arrival at the final line stop and the blocks whose row flags are taken after that stop begins. On the design with the line-stop rule `row_flags_gapped` fails first in cycle 0 on the output check of `rx_client_tlast_o` and `rx_client_tuser_o`, and so does `row_flags_gapped_l3561`. |
+| Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but the check allows eight frames of words (1,904) flagged unprotected, a bound set before the settled-block and line-stop rules. Both flag 2,403 words (3,351 at L 3,561): the partial block, the first whole block and the block after it at the lock, then the block in mid-arrival at the final line stop and the blocks whose row flags are taken after that stop begins. A check in blocks derived from the specification is proposed in its place; the bound stays until that is approved. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
-| Timing | The whole top meets 320 MHz with +24 ps and no failing endpoint on commit ed91241 (`make synth`), where the window memory's flip combining takes the row compare and the macro's late free signal at its last selects; before that change it missed by 18 ps at 28 endpoints of one flip-combining unit, and so did the lite build (`make synth-lite`), which has not been synthesized since. The whole top has not been synthesized again on the later commits of this release. Alone, the scheduler misses by 226 ps on paths from its input port `resp_i`, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` on commit 6103fff), so neither can be laid out alone yet. RTL changes that close both alone are on branches whose tests did not finish, and `doc/implementation.rst` describes the paths. |
+| Timing | The whole top meets 320 MHz with +41 ps (`make synth`). The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, the scheduler misses by 211 ps on paths from its input port `resp_i` into the router, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` before this release's changes), so neither can be laid out alone yet. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | `.ci/run` took 3,668 s on a clean clone of the previous release on the 8-core machine, against the half hour aimed at: lint and elaboration 476 s, then the top-level and unit tests 3,185 s, with `make formal` (1,833 s) and `make mutants` (2,198 s) beside them, and coverage 5 s. Other work shared the machine. Its steps used about 27,500 s of processor time, so no order of them can end such a run on eight cores in under about 57 minutes. Since then the proofs and the mutants run at a lower priority, the top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0), which took about half the compile time of -O2 on the files timed. Lint still runs before the tests and the two testbenches are still built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
