@@ -34,6 +34,8 @@ constexpr int kTSched = 496;
 constexpr int kTIssue = 432;
 constexpr int kCWait = 128;
 constexpr int kGMax = 384;
+constexpr int kFLead = 6;
+constexpr int kTStop = 256;
 constexpr int kTags = 8;
 // Sizes of the core's queues
 constexpr int kOutstanding = 32;
@@ -127,6 +129,11 @@ struct CaseConfig {
   double min_gated = 0.0;
   bool expect_router_full = false;  // the router holds OUTSTANDING groups at some point
   int min_near_peak = 0;            // some near queue reaches this level
+  // A line stop before the end of the stream takes protection away, and a later block gets
+  // it back; or the longest quiet run before the end is exactly this long and stops nothing
+  bool expect_stop_recovery = false;
+  int expect_quiet_run = -1;
+  int min_revokes = 0;
 };
 
 struct CaseResult {
@@ -145,6 +152,13 @@ struct CaseResult {
   int late_flips = 0;     // flips into flushed blocks after the flush
   int late_newest = 0;
   int early_loads = 0;
+  int stopped_blocks = 0;       // decoded blocks left unprotected by a line stop
+  int revokes = 0;
+  int restored_blocks = 0;      // protected blocks that arrived after a line stop
+  uint64_t stream_stopped = 0;  // stopped cycles before the end of the stream
+  int stream_quiet_peak = 0;    // longest quiet run before the end of the stream
+  int repeats = 0;              // second flags after first flags that a stop had already cut
+  int64_t repeat_block = -1;
   dsn::PeriodStats totals;
 };
 
@@ -180,6 +194,8 @@ class CoreBench {
     return w;
   }
 
+  static constexpr uint64_t kNever = UINT64_MAX;
+
   struct Block {
     BitMatrix received;   // error pattern as it arrived
     BitMatrix stored;     // with every flip the core sent
@@ -196,6 +212,11 @@ class CoreBench {
     bool flushed = false;     // a flush or reset came after its first word
     bool is_protected = false;  // decoded: takes flips and has a live set
     bool settled = false;       // protected, or decoded and clean when its flags are taken
+    // first flags pulse, and whether a line stop since then took them back
+    uint64_t flags_cycle = kNever;
+    bool flagged_protected = false;
+    bool clean = false;
+    bool revoked = false;
   };
 
   struct Period {
@@ -263,6 +284,16 @@ class CoreBench {
   void execute_period(Period& p);
   void check_period_flips(int64_t k);
   void take_flips();
+  void note_line();
+  bool stopped_between(uint64_t from, uint64_t to) const;
+  uint64_t take_cycle(const Block& b) const { return b.first_cycle + cfg_.latency - kFLead; }
+  void take_revoke(int64_t index, bool prot);
+  template <typename W>
+  static bool no_rows(const W& flags) {
+    for (int r = 0; r < kN; ++r)
+      if (get_bits(flags, r, 1)) return false;
+    return true;
+  }
   void take_flags();
   void shadow_check(const char* when);
   void tick();
@@ -310,6 +341,12 @@ class CoreBench {
   bool hold_overrun_ = false;
   uint16_t lane_hold_mask_ = 0;
   int lane_hold_count_ = 0;
+
+  // line stops, from the words the bench drives
+  bool word_driven_ = false;
+  int quiet_run_ = 0;
+  std::vector<uint32_t> stopped_before_{0};  // stopped cycles before each cycle
+  uint64_t last_stopped_ = kNever;
 };
 
 void CoreBench::tick() {
@@ -324,6 +361,7 @@ void CoreBench::tick() {
 // One frame-aligned word a cycle, or a gap
 void CoreBench::drive_word() {
   auto& w = dut_->word_i;
+  word_driven_ = false;
   for (int i = 0; i < static_cast<int>(w.Words); ++i) w[i] = 0;
   // the flush pulse comes without a word
   if (cycle_ == flush_cycle_) {
@@ -345,6 +383,7 @@ void CoreBench::drive_word() {
 
   put_bits(w, 544, 1, 0);
   put_bits(w, 543, 1, 1);
+  word_driven_ = true;
   put_bits(w, 19, 12, addr);
   put_bits(w, 11, 8, index);
   put_bits(w, 3, 8, mfas);
@@ -427,7 +466,11 @@ void CoreBench::disrupt(bool reset) {
   for (auto& kv : blocks_) {
     kv.second.flushed = true;
     kv.second.in_model = false;
-    if (reset) kv.second.flags_seen = true;  // the reset drops their records
+    if (reset) {
+      // the reset drops their records, so no flags follow
+      kv.second.flags_seen = true;
+      kv.second.flags_cycle = kNever;
+    }
   }
   window_->clear();
   open_rows_.clear();
@@ -610,11 +653,62 @@ void CoreBench::take_flips() {
   if (hold_known_ && cycle_ >= hold_start_) hold_last_land_ = std::max(hold_last_land_, land);
 }
 
+// The line is stopped from the T_STOP-th quiet cycle in a row until the next word
+void CoreBench::note_line() {
+  if (stopped_before_.size() != cycle_ + 1) fail("line stop record out of step");
+  const bool stopped = !word_driven_ && quiet_run_ + 1 >= kTStop;
+  quiet_run_ = word_driven_ ? 0 : quiet_run_ + 1;
+  stopped_before_.push_back(stopped_before_.back() + stopped);
+  if (stopped) last_stopped_ = cycle_;
+  if (!stream_done_) {
+    result_.stream_stopped += stopped;
+    result_.stream_quiet_peak = std::max(result_.stream_quiet_peak, quiet_run_);
+  }
+}
+
+// Any stopped cycle from `from` to `to`, both included, as far as the line is known
+bool CoreBench::stopped_between(uint64_t from, uint64_t to) const {
+  to = std::min(to, cycle_);
+  if (from > to) return false;
+  return stopped_before_[to + 1] != stopped_before_[from];
+}
+
+// Flags sent before a stop that began ahead of the flag-taking cycle are taken back
+void CoreBench::take_revoke(int64_t index, bool prot) {
+  Block& b = blocks_[index];
+  const std::string what = "revoke of block " + std::to_string(index);
+  b.revoked = true;
+  ++result_.revokes;
+  if (cycle_ > b.first_cycle + cfg_.latency) fail(what + " after its first departure");
+  if (prot) fail(what + " flagged protected");
+  for (int r = 0; r < kN; ++r)
+    if (get_bits(dut_->flags_o, r, 1)) {
+      fail(what + " has row flag " + std::to_string(r));
+      break;
+    }
+  // the rows of the first flags stay counted
+  if (dut_->uncorr_rows_o != 0) fail(what + " counts rows");
+  if (b.flagged_protected) ++result_.stopped_blocks;
+  b.settled = b.settled && b.clean;
+}
+
 void CoreBench::take_flags() {
   const auto& fl = dut_->flags_o;
   if (!get_bits(fl, 514, 1)) return;
   const int tag = static_cast<int>(get_bits(fl, 511, 3));
   const bool prot = get_bits(fl, 510, 1);
+
+  // A block with this tag whose flags went out, a stop having begun since then, is revoked
+  for (auto& kv : blocks_) {
+    const Block& d = kv.second;
+    if (!has_record(d) || d.flags_cycle == kNever || d.revoked || (kv.first & 7) != tag) continue;
+    if (cycle_ > d.first_cycle + cfg_.latency + 8) continue;
+    if (stopped_between(d.flags_cycle + 1, take_cycle(d))) {
+      take_revoke(kv.first, prot);
+      return;
+    }
+  }
+
   // the oldest block with a record, this tag and no flags yet
   int64_t blk = INT64_MIN;
   for (auto& kv : blocks_) {
@@ -624,12 +718,29 @@ void CoreBench::take_flags() {
     break;
   }
   if (blk == INT64_MIN) {
-    fail("flags for no block, tag " + std::to_string(tag));
+    int64_t again = INT64_MIN;
+    for (auto& kv : blocks_)
+      if (has_record(kv.second) && kv.second.flags_cycle != kNever && (kv.first & 7) == tag) again = kv.first;
+    // A repeat of flags that a stop had already taken away changes nothing that the deframer
+    // keeps, so it is noted and the case goes on to check the rest. It still fails the case.
+    const Block* first = again != INT64_MIN ? &blocks_[again] : nullptr;
+    if (first && !first->flagged_protected && stopped_between(first->first_cycle, first->flags_cycle) &&
+        !first->revoked && !prot && dut_->uncorr_rows_o == 0 && no_rows(fl)) {
+      blocks_[again].revoked = true;
+      if (result_.repeat_block < 0) result_.repeat_block = again;
+      ++result_.repeats;
+    } else if (first)
+      fail("second flags for block " + std::to_string(again) + " with no line stop since its first");
+    else
+      fail("flags for no block, tag " + std::to_string(tag));
     return;
   }
   Block& b = blocks_[blk];
   b.flags_seen = true;
+  b.flags_cycle = cycle_;
+  b.flagged_protected = prot;
   if (cycle_ > b.first_cycle + cfg_.latency) fail("flags after the first departure of block " + std::to_string(blk));
+  if (!prot && dut_->uncorr_rows_o != 0) fail("unprotected block " + std::to_string(blk) + " counts rows");
 
   // A record that a newer block with the same tag replaced goes out as an orphan, and a
   // record made in mid-block is never whole. Both are unprotected and have no rows.
@@ -656,16 +767,22 @@ void CoreBench::take_flags() {
     fail("flags of block " + std::to_string(blk) + " before it was complete");
     return;
   }
-  // A decoded block is protected after a chain start or a settled block
+  // A decoded block is protected after a chain start or a settled block, unless the line
+  // stopped between its first word and now (or its flag-taking cycle, if that came first)
   const std::vector<uint8_t> state = b.flags_known ? b.expected_flags : window_->nonzero_components(blk);
   bool clean = true;
   for (uint8_t f : state) clean &= f == 0;
   auto previous = blocks_.find(blk - 1);
   const bool after_settled = blk == chain_block_ || (previous != blocks_.end() && previous->second.settled);
-  const bool expect_protected = b.is_protected && after_settled;
-  b.settled = expect_protected || (b.is_protected && clean);
+  const bool stopped = stopped_between(b.first_cycle, take_cycle(b));
+  const bool expect_protected = b.is_protected && after_settled && !stopped;
+  b.clean = b.is_protected && clean;
+  b.settled = expect_protected || b.clean;
+  if (b.is_protected && after_settled && stopped) ++result_.stopped_blocks;
+  if (expect_protected && last_stopped_ != kNever && b.first_cycle > last_stopped_) ++result_.restored_blocks;
   if (prot != expect_protected) {
-    fail("block " + std::to_string(blk) + (prot ? " flagged protected" : " flagged unprotected"));
+    fail("block " + std::to_string(blk) + (prot ? " flagged protected" : " flagged unprotected") +
+         (stopped ? " after a line stop" : ""));
     return;
   }
   if (!prot) return;
@@ -781,6 +898,7 @@ CaseResult CoreBench::run() {
     const bool in_reset = cycle_ >= reset_cycle_ && cycle_ < resume_cycle_;
     dut_->rst_n = !in_reset;
     drive_word();
+    note_line();
     if (!in_reset) drive_arrival();
     dut_->flip_ready_i = !in_reset && rng_.uniform() < cfg_.ready_rate;
     if (hold_known_ && cycle_ >= hold_start_ + cfg_.hold_from && cycle_ <= hold_start_ + cfg_.hold_to)
@@ -888,12 +1006,24 @@ CaseResult CoreBench::run() {
     context_.timeInc(1);
     ++cycle_;
 
-    // done once the last block has departed and its flags are out
+    // Protected flags that went out before a stop must be revoked by the departure
+    for (auto& kv : blocks_) {
+      const Block& b = kv.second;
+      if (!has_record(b) || !b.flagged_protected || b.revoked || b.flags_cycle == kNever) continue;
+      if (cycle_ == b.first_cycle + cfg_.latency + 1 && stopped_between(b.flags_cycle + 1, take_cycle(b)))
+        fail("no revoke of block " + std::to_string(kv.first) + " after a line stop");
+    }
+
+    // done once the last block has departed and its flags are out, or taken back
     bool all = stream_done_ && events_.empty();
-    for (auto& kv : blocks_)
-      if (kv.first <= last_block_ && has_record(kv.second) && !kv.second.flags_seen &&
-          cycle_ <= kv.second.first_cycle + cfg_.latency + 8)
+    for (auto& kv : blocks_) {
+      const Block& b = kv.second;
+      if (kv.first <= last_block_ && has_record(b) && !b.flags_seen && cycle_ <= b.first_cycle + cfg_.latency + 8)
         all = false;
+      if (has_record(b) && b.flags_cycle != kNever && b.flags_cycle < take_cycle(b) &&
+          cycle_ <= b.first_cycle + cfg_.latency + 1)
+        all = false;
+    }
     if (all && cycle_ > 20) break;
   }
   // the last period's flips
@@ -905,6 +1035,9 @@ CaseResult CoreBench::run() {
     if (result_.pass && kv.first <= last_block_ - 1 && has_record(kv.second) && !kv.second.flags_seen)
       fail("no flags for block " + std::to_string(kv.first));
   if (result_.pass && cfg_.expect_overrun && !hold_overrun_) fail("no overrun");
+  if (result_.pass && result_.repeats)
+    fail(std::to_string(result_.repeats) + " second flags for blocks whose first flags came after a line stop, first block " +
+         std::to_string(result_.repeat_block));
   result_.near_peak = core_near_peak(dut_->rootp);
   result_.arriving_peak = core_arriving_peak(dut_->rootp);
   if (result_.near_peak > kNearDepth || result_.arriving_peak > kArrivingDepth) fail("store queue over its depth");
@@ -1190,6 +1323,49 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  {
+    // The line stops for 400 cycles after the start word of B_6, so the blocks in the window
+    // take their flags with a stop behind them. B_6 is still decoded, and the block after it
+    // is protected again once B_6 freezes clean.
+    CaseConfig c;
+    c.name = "line stop in mid-stream, protection lost and restored";
+    c.blocks = 14;
+    c.seed = 37;
+    c.gap_after_start = 6;
+    c.gap_cycles = 400;
+    c.expect_stop_recovery = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    // At L = 2000 a block freezes at the third period start after its own, about 470 cycles
+    // before its flag-taking cycle, so a stop 256 cycles after the start word of B_6 takes
+    // back the flags that B_3 got at that period start
+    CaseConfig c;
+    c.name = "line stop after flags went out at a freeze";
+    c.blocks = 14;
+    c.seed = 38;
+    c.latency = 2000;
+    c.gap_after_start = 6;
+    c.gap_cycles = 400;
+    c.expect_stop_recovery = true;
+    c.min_revokes = 1;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    // One quiet cycle short of a stop, which must leave every block as it was
+    CaseConfig c;
+    c.name = "line gap of T_STOP - 1 cycles";
+    c.blocks = 12;
+    c.seed = 39;
+    c.gap_after_start = 6;
+    c.gap_cycles = kTStop - 1;
+    c.expect_quiet_run = kTStop - 1;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 1e-3, rng); };
+    cases.push_back(c);
+  }
+
   int passed = 0, failed = 0;
   const char* only = std::getenv("CORE_CASE");
   int index = 0;
@@ -1217,6 +1393,18 @@ int main(int argc, char** argv) {
       r.pass = false;
       r.why = "no column load came before its period start";
     }
+    if (r.pass && c.expect_stop_recovery && (r.stream_stopped == 0 || r.stopped_blocks == 0 || r.restored_blocks == 0)) {
+      r.pass = false;
+      r.why = "no line stop in the stream that took protection away and gave it back";
+    }
+    if (r.pass && r.revokes < c.min_revokes) {
+      r.pass = false;
+      r.why = "no flags taken back after a line stop";
+    }
+    if (r.pass && c.expect_quiet_run >= 0 && (r.stream_stopped != 0 || r.stream_quiet_peak != c.expect_quiet_run)) {
+      r.pass = false;
+      r.why = "longest quiet run in the stream " + std::to_string(r.stream_quiet_peak) + " cycles";
+    }
     if (r.pass && c.expect_flags && r.flagged_rows == 0) {
       r.pass = false;
       r.why = "no row flagged";
@@ -1232,6 +1420,8 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(r.flips), static_cast<int>(r.flagged_rows), r.totals.veto_frozen,
                 r.totals.veto_crossing, r.totals.veto_status, r.totals.groups_issued, 100.0 * gated, r.near_peak,
                 r.arriving_peak, r.router_peak, r.latest_issue);
+    std::printf("      line stops: %d blocks unprotected, %d revokes, %d protected after a stop in the stream\n",
+                r.stopped_blocks, r.revokes, r.restored_blocks);
     if (c.lane_hold_from >= 0) std::printf("      lane ready held low in %llu cycles\n", static_cast<unsigned long long>(r.held_cycles));
     if (c.flush_block >= 0 || c.reset_block >= 0)
       std::printf("      %d flips of decodes in flight went to flushed blocks\n", r.late_flips);
