@@ -1354,6 +1354,24 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
   {
+    // As above, with a stall pattern in B_3, whose flagged rows go out at its freeze and are
+    // counted then. The stop takes the flags back, and the rows stay counted.
+    CaseConfig c;
+    c.name = "line stop after flagged rows went out at a freeze";
+    c.blocks = 12;
+    c.latency = 2000;
+    c.gap_after_start = 6;
+    c.gap_cycles = 400;
+    c.expect_flags = true;
+    c.min_revokes = 1;
+    c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
+      if (b == 3)
+        for (int r : {20, 90, 250, 400})
+          for (int col : {33, 120, 310, 470}) m.flip(r, col);
+    };
+    cases.push_back(c);
+  }
+  {
     // One quiet cycle short of a stop, which must leave every block as it was
     CaseConfig c;
     c.name = "line gap of T_STOP - 1 cycles";
