@@ -102,6 +102,7 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Line-stop rule in the design | With the design's line-stop rule, `lof_half_decoded_window`, `line_stop_below_t_stop` and `latency_line_stop` pass. `line_stop_at_t_stop` and `line_stop_after_freeze` stop on the scheduler assertion `flags_once_a` some hundred cycles after the stop, and `line_stop_short` fails in cycle 0 because `rx_client_tlast_o` or `rx_client_tuser_o` is high from the random start while `rx_client_tvalid_o` is low, so the checks of the blocks whose row flags are taken during a stop have not passed on the design. |
+| Repeated flags after a line stop | In `make test-core` the cases `line stop in mid-stream, protection lost and restored`, `line stop after flags went out at a freeze` and `line stop after flagged rows went out at a freeze` fail. A block that arrived before a line stop and froze at a period start after it gets its flags at the freeze, unprotected and without rows as it should, and then a second flags pulse at its flag-taking cycle. The design notes send a second request only when the stop begins after the first flags, and the bench fails any other. The repeat carries no protection and no rows, so the words depart with the same flags, and every other check of the three cases passes, including the revokes of flags sent before the stop and the return of protection. |
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): the check allows eight frames of words (1,904) flagged unprotected, a bound set before the settled-block and line-stop rules. The model flags 2,403 words (3,351 at L 3,561): the partial block, the first whole block and the block after it at the lock, then the block in mid-arrival at the final line stop and the blocks whose row flags are taken after that stop begins. On the design with the line-stop rule `row_flags_gapped` fails first in cycle 0 on the output check of `rx_client_tlast_o` and `rx_client_tuser_o`, and so does `row_flags_gapped_l3561`. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
