@@ -80,7 +80,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,845 of 1,951) and 98.8% of branches (1,135 of 1,149) merged over the unit benches and both builds; 44 of 46 cover points hit, the other 2 listed as known gaps | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,845 of 1,951) and 98.8% of branches (1,135 of 1,149) merged over the unit benches and both builds; measured on the previous release, where 44 of 46 cover points were hit; since then one of the two listed gaps (`c_overrun_period_start`) is reached by `one_lane_clean` and left the list, and the figures of this release's CI run are not yet known | `make coverage` |
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded). In the last CI run 12 of 14 passed: `window_departure.first_arrival` and `window_departure.latency_64` ran out of their 900 s while the proofs ran at a lower priority beside the builds. At the normal priority beside the same builds they passed in 232 s and 139 s, and CI runs them so again; a whole CI run with that change has not been made. The decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch of the RS decoder it changed, and m35, drawn in its place, is killed. In the last CI run (2,400 s) the table ran at a lower priority and the m30 proof failed: its first strategy ran out of its 600 s on one partition and the fallback engine stopped with an internal error. CI runs the table at the normal priority again, as in the run before, where m30 was proved; a whole CI run with that change has not been made | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
