@@ -80,7 +80,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,845 of 1,951) and 98.8% of branches (1,135 of 1,149) merged over the unit benches and both builds; measured on the previous release, where 44 of 46 cover points were hit; since then one of the two listed gaps (`c_overrun_period_start`) is reached by `one_lane_clean` and left the list, and the figures of this release's CI run are not yet known | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,871 of 1,977) and 98.8% of branches (1,153 of 1,167) merged over the unit benches and both builds; 45 of 46 cover points hit, the other listed as a known gap | `make coverage` |
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded). In the last CI run 12 of 14 passed: `window_departure.first_arrival` and `window_departure.latency_64` ran out of their 900 s while the proofs ran at a lower priority beside the builds. At the normal priority beside the same builds they passed in 232 s and 139 s, and CI runs them so again; a whole CI run with that change has not been made. The decode core's three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch of the RS decoder it changed, and m35, drawn in its place, is killed. In the last CI run (2,400 s) the table ran at a lower priority and the m30 proof failed: its first strategy ran out of its 600 s on one partition and the fallback engine stopped with an internal error. CI runs the table at the normal priority again, as in the run before, where m30 was proved; a whole CI run with that change has not been made | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
@@ -107,7 +107,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top meets 320 MHz with +41 ps (`make synth`). The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, the scheduler misses by 211 ps on paths from its input port `resp_i` into the router, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` before this release's changes), so neither can be laid out alone yet. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | A `.ci/run` on a clean clone of this release before its last two changes to `.ci/run` (commit c8feb78, on the 8-core machine with little else running) took 368 s for lint and elaboration. The unit suites passed (`test-model`, `test-bch`, `test-rs`, `test-core` with 21 cases), and the lite top-level suite passed (54 tests, the 2 listed failing as listed). The full top-level suite, which starts after both testbench builds, had finished 13 of its 61 tests after 25 minutes of runs when this was written, so the run's total time and its coverage figures are not known. In that run `make formal` (1,955 s) failed on two time-outs and `make mutants` (2,400 s) on the m30 proof, both because they ran at a lower priority beside the builds; CI now runs them at the normal priority, as in the run before (3,668 s), which passed them. The steps use about 27,500 s of processor time, so no order of them can end a run on eight cores in under about 57 minutes. The top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0). Lint still runs before the tests and the two testbenches are built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
+| CI time | A `.ci/run` on a clean clone of this release before its last two changes to `.ci/run` (commit c8feb78, on the 8-core machine with little else running) took 4,738 s: lint and elaboration 368 s, then the tests 4,364 s, with `make formal` (1,955 s) and `make mutants` (2,400 s) beside them, and coverage 5 s. Every test suite passed (both top-level builds with only the two listed tests failing as listed) and coverage passed, but `make formal` failed on two time-outs and `make mutants` on the m30 proof, both because they ran at a lower priority beside the builds. CI now runs them at the normal priority, as in the run before (3,668 s), which passed them; at that priority beside the same builds the two proofs passed in 232 s and 139 s. A whole run with that change has not been made. The steps use about 27,500 s of processor time, so no order of them can end a run on eight cores in under about 57 minutes. The top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0). Lint still runs before the tests and the two testbenches are built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
