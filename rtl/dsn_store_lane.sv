@@ -193,11 +193,23 @@ module dsn_store_lane #(
   own_alone_a :
   assert property (@(posedge clk) disable iff (!rst_n) own_i.valid |-> own_alone);
 
+  // Sets cleared since reset. A set holds power-up contents until the scheduler first gives
+  // it to a block, which always clears it, so the gate check starts there.
+  logic [SLOTS-1:0] set_cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_cleared_q <= '0;
+    end else begin
+      set_cleared_q <= set_cleared_q | cleared;
+    end
+  end
+
   // A set whose clock is stopped would have kept its state anyway
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gate_checks
     gate_holds_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !slot_written[slot] |-> state_next[slot] == state_q[slot]);
+        set_cleared_q[slot] && !slot_written[slot] |-> state_next[slot] == state_q[slot]);
   end
 
   slots_in_range_a :
