@@ -186,9 +186,12 @@ module dsn_perf_monitor (
   a_frames_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) frames_needed != '0 && frames_used != '0);
 
+  // The reset is released at a clock edge, and disable iff reads its value after that edge,
+  // so the attempt started there is not disabled although the counter was still held. The
+  // sampled reset leaves that one attempt out.
   a_cycles_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !clear_i[CNT_CYCLES] && counter[CNT_CYCLES] != '1
+    rst_n && !clear_i[CNT_CYCLES] && counter[CNT_CYCLES] != '1
       |=> counter[CNT_CYCLES] == $past(
       counter[CNT_CYCLES]
   ) + 1'b1);
