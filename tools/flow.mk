@@ -253,10 +253,8 @@ equiv:
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
 	  status=$$?; tail -5 eqcheck.log; echo "eqcheck exit $$status"; exit $$status
 
-# Simulator command for the formal wrappers' concurrent assertions: file list, top, seed, and
-# the modules whose unreset flops start from random two-state values instead of X
-sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) \
-	$(if $(4),--two-state=random:$(3) $(foreach module,$(4),--two-state-module $(module)))
+# Simulator command for the formal wrappers' concurrent assertions: file list, top, seed
+sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
 
 # Top-level testbench in the simulator
 include tools/sim.mk
