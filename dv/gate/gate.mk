@@ -1,4 +1,5 @@
-# Gate-level simulation of the synthesized top, outside CI like make pnr
+# Gate-level simulation of the synthesized top, outside CI like make pnr, and the from-X
+# reset check of the RTL that make test runs
 
 # The netlist is the one make synth assembles: the glue netlist of the top and the unit
 # netlists that units.txt names, whose relative paths start at GATE_ROOT. The RTL that
@@ -112,3 +113,63 @@ $(addprefix gate-test-,$(GATE_ALL_PARTS)): gate-test-%: gate-netlist
 	$(call gate_timed,$* run,($(GATE_TIME) $(GATE_BUILD)/$*/Vdsn_fec $(GATE_TEST) --seed $(GATE_SEED) --scale $(GATE_SCALE) \
 	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) | tee $(GATE_BUILD)/$*/test.log; exit $${PIPESTATUS[0]}))
 	@grep -q '^1 passed, 0 failed$$' $(GATE_BUILD)/$*/test.log || { echo "gate-test-$*: no pass line"; exit 1; }
+
+# The reset check on the RTL of both builds from an unknown state, as part of make test.
+# Reset, the first register reads and a short stretch of looped-back traffic run with
+# every assertion on. A build passes only with a clean exit, no error report, no unknown
+# control output after reset and the pass line. The traffic is long enough for the
+# receiver to lock and deliver client words, so the decode core has given out and cleared
+# its first syndrome sets, and the store's gate check is live for most of the run.
+XSTART_BUILD   := $(BUILD)/xstart
+XSTART_CONFIGS := full lite
+XSTART_FILES_full := $(RTL_F)
+XSTART_FILES_lite := $(RTL_LITE_F)
+XSTART_TB      := dv/gate/dsn_gate_reset_tb.sv
+XSTART_TRAFFIC ?= 5000
+XSTART_SEED    ?= 1
+# Wall-clock limit of one run in seconds. A run takes under a minute alone.
+XSTART_WALL    ?= 900
+
+.PHONY: test-xstart $(addprefix xstart-,$(XSTART_CONFIGS))
+
+test-xstart:
+	@rm -rf $(XSTART_BUILD)
+	@mkdir -p $(XSTART_BUILD)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix xstart-,$(XSTART_CONFIGS)); \
+	echo "from-X runs took $$(( $$(date +%s) - start )) s"; \
+	passed=0; failed=0; \
+	for config in $(XSTART_CONFIGS); do \
+	  if grep -qx PASS $(XSTART_BUILD)/$$config.result 2>/dev/null; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "xstart: $$passed passed, $$failed failed"; \
+	[ $$failed = 0 ]
+
+# One build: the run's log, its verdict in a result file and one line of figures
+$(addprefix xstart-,$(XSTART_CONFIGS)): xstart-%:
+	@mkdir -p $(XSTART_BUILD)
+	@log=$(XSTART_BUILD)/$*.log; \
+	TIMEFORMAT='%R s wall, %U s user'; \
+	{ time (ulimit -v $(GATE_MEMORY); timeout $(XSTART_WALL) \
+	  $(call xstart_run,$(XSTART_FILES_$*) $(XSTART_TB),$(XSTART_SEED),$(XSTART_TRAFFIC)) > $$log 2>&1); } \
+	  2> $(XSTART_BUILD)/$*.time; \
+	status=$$?; \
+	errors=$$($(call xstart_errors,$$log)); \
+	passline=$$(grep -c '^gate reset: passed$$' $$log); \
+	if [ $$status = 0 ] && [ "$$errors" = 0 ] && [ "$$passline" = 1 ]; then \
+	  verdict=PASS; \
+	else \
+	  verdict="FAIL (exit $$status, $$errors error reports, $$passline pass lines)"; \
+	fi; \
+	echo "$$verdict" > $(XSTART_BUILD)/$*.result; \
+	grep '^gate reset: ' $$log | grep -v 'passed$$' | sed 's/^gate reset: /xstart $*: /'; \
+	if [ "$$verdict" != PASS ]; then \
+	  $(call xstart_error_lines,$$log); grep -m 20 '^cycle ' $$log; \
+	  [ "$$passline" = 1 ] || tail -n 5 $$log; \
+	fi; \
+	echo "xstart $*: $$verdict, $$(cat $(XSTART_BUILD)/$*.time)"; \
+	[ "$$verdict" = PASS ]
