@@ -39,7 +39,7 @@ include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-TEST_TARGETS := test-model test-bch test-rs test-core test-top
+TEST_TARGETS := test-model test-bch test-rs test-core test-top test-xstart
 
 # Each suite runs even when an earlier one fails, and the last line sums them.
 # TEST_PARALLEL=1 starts every suite at once and prints their logs in order at the end.
