@@ -123,19 +123,14 @@ $(FORMAL_BUILD)/sim.result:
 	fi
 
 # The concurrent forms once more in the project's simulator, whose command line tools/flow.mk
-# gives as the function sim_run (file list, top, seed, modules started from random values).
-# The store lane's entries have no reset, and in four states the lane's gate check compares
-# X with X until the scheduler has cleared every slot, so the lane starts from random values,
-# as flops do on power-up.
-FORMAL_SIM_RANDOM_START := dsn_store_lane
-
+# gives as the function sim_run (file list, top, seed). Every register starts at X there.
 $(FORMAL_BUILD)/sim/files.f: $(FORMAL_SIM_RTL)
 	@mkdir -p $(FORMAL_BUILD)/sim
 	@printf '%s\n' $(FORMAL_SIM_RTL) > $@
 
 formal-sim-sv: $(FORMAL_BUILD)/sim/files.f
 	@if [ -z '$(value sim_run)' ]; then echo "formal-sim-sv: tools/flow.mk defines no sim_run"; exit 1; fi
-	$(call sim_run,$(FORMAL_BUILD)/sim/files.f,dsn_formal_sim_tb,$(FORMAL_SIM_SEED),$(FORMAL_SIM_RANDOM_START))
+	$(call sim_run,$(FORMAL_BUILD)/sim/files.f,dsn_formal_sim_tb,$(FORMAL_SIM_SEED))
 
 $(FORMAL_BUILD)/sim-sv.result:
 	@mkdir -p $(FORMAL_BUILD)/sim
