@@ -341,7 +341,10 @@ packages (``dv/unit/rs``) and the decode core against the window model
 and APB ports of both builds and compares every transmit word and every
 client word with the reference model in ``dv/model``. ``make test`` runs the
 unit benches and the CI set of top-level tests on the full and the lite
-build.
+build. Those start from random register values. It also starts the RTL of
+both builds from unknown values in the simulator and runs reset and a short
+stretch of traffic with every assertion on (``test-xstart``, described with
+the gate-level simulation in ``doc/implementation.rst``).
 
 Coverage
 ~~~~~~~~

@@ -757,11 +757,53 @@ to cycle 1,068, and ID reads 0xD5EC0100 (``make gate-reset``, 190 s,
 3.9 GB). The netlist of the present tree as a whole, whose other units have
 changed since, has not been simulated.
 
-The RTL run shows two more things from an unknown start. ``gate_holds_a`` of
-``dsn_store_lane`` fails in every cycle, because it compares syndrome state
-that has no reset (an unknown never equals itself in four states), and
-``a_cycles_count`` of ``dsn_perf_monitor`` fails once just after reset. The
-CI tests start from random values, where neither fires.
+The RTL run also showed two assertions failing from an unknown start, though
+the design was right in both cases. ``gate_holds_a`` of ``dsn_store_lane``
+compares the next state of each syndrome set with its held state whenever the
+set's clock gate is closed. The entries have no reset, so before a set is
+first given to a block both sides are unknown, an unknown never equals
+itself in four states, and the check failed in every cycle. The scheduler
+clears a set whenever it gives the set out, and nothing written before that
+clear survives it. The check now starts at each set's first clear after
+reset, which a flag per set records. The flag has a reset and sits with the
+assertions, so synthesis does not see it. ``a_cycles_count`` of
+``dsn_perf_monitor`` failed once, in the first cycle after reset. The reset
+is released at a clock edge, and ``disable iff`` reads the reset's value after
+that edge, as the standard says, so the attempt that starts there is not
+disabled although the counter was still held at zero. The Verilator runs of
+``make test`` never reported it. The antecedent now also takes the sampled
+reset, which leaves out that one attempt and no other. The random start
+values of the Verilator tests showed neither failure. No register of the
+design changed, because the new flag is in the assertion code, which
+synthesis does not read.
+
+We ran each changed assertion against a copy of the RTL with a planted fault
+(deliberate test bugs, never in the tree), in the RTL run from an unknown
+start with 5,000 cycles of traffic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Result
+   * - The store lane's clock gate misses the last row port
+     - ``gate_holds_a`` fails from cycle 1,667 in sets 0 to 3, the sets given
+       out within the run. The formal bench, run from X, fails on it too.
+   * - The cycle counter skips cycles with a frame start
+     - ``a_cycles_count`` fails 17 times
+
+``make test`` now runs the RTL of both builds from an unknown start
+(``make test-xstart``). It is the reset check above on the RTL, with 5,000
+cycles of traffic and every assertion on, so the receiver delivers client
+words and the store's gate check runs once the first sets are given out.
+A build fails on a simulator error report (a failed assertion included), an
+unknown control output after reset, an exit status other than zero, a time-out
+(``XSTART_WALL``) or a missing pass line, and the suite closes with one line
+of passed and failed builds. On our shared machine at a load of about 24,
+``make test-xstart JOBS=1`` took 78 s and 92 s of processor time for both
+builds, the full build's run 47 s and the lite build's 30 s of processor
+time, each under 1.2 GB resident. The simulator builds the model in about
+2 s. Each build delivered about 1,240 client words in its 5,000 cycles.
 
 A testbench build of the whole netlist was not tried. Builds of single
 units with the simulator and a small harness of our own took 0.54 GB for 76,000 cells, 1.95 GB for 232,000

@@ -29,7 +29,7 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the full and the lite build |
 | `make elab` | Synthesis elaboration checks on both builds: no latch, loop, undriven or multiply driven net, and no read past the end of an array |
 | `make formal` | SymbiYosys proofs (`dv/formal/README.rst` lists them) and their concurrent forms in two simulators |
-| `make test` | Model self-tests and cross-checks, the decoder, RS and decode-core unit benches, and the top-level tests on both builds, with coverage counters |
+| `make test` | Model self-tests and cross-checks, the decoder, RS and decode-core unit benches, the top-level tests on both builds with coverage counters, and a reset and short traffic run of both builds started from unknown state in the simulator with every assertion on (`test-xstart`) |
 | `make coverage` | Line, branch and cover-point coverage merged from the runs of `make test`, judged against 90% |
 | `make mutants` | The mutant table, each row on a copy of the tree against its named tests |
 | `make model-ber` | Model-only runs at and above the operating point (outside CI) |
@@ -110,6 +110,5 @@ runner fails on any other failure and on a listed test that passes.
 | CI time | A `.ci/run` on a clean clone of this release before its last two changes to `.ci/run` (commit c8feb78, on the 8-core machine with little else running) took 4,738 s: lint and elaboration 368 s, then the tests 4,364 s, with `make formal` (1,955 s) and `make mutants` (2,400 s) beside them, and coverage 5 s. Every test suite passed (both top-level builds with only the two listed tests failing as listed) and coverage passed, but `make formal` failed on two time-outs and `make mutants` on the m30 proof, both because they ran at a lower priority beside the builds. CI now runs them at the normal priority, as in the run before (3,668 s), which passed them; at that priority beside the same builds the two proofs passed in 232 s and 139 s. A whole run with that change has not been made. The steps use about 27,500 s of processor time, so no order of them can end a run on eight cores in under about 57 minutes. The top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0). Lint still runs before the tests and the two testbenches are built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
-| Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
