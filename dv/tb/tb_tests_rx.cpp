@@ -226,6 +226,9 @@ void test_lof_half_decoded_window(Result& r, const RunOptions& o) {
 // ---------------------------------------------------------------------------
 // Row flags at two valid words in three
 
+constexpr uint64_t kStopCycles = 256;  // T_STOP
+constexpr uint64_t kFlagLead = 6;      // F_LEAD
+
 struct RowSpan {
   uint64_t first;
   uint64_t last;
@@ -240,6 +243,104 @@ uint64_t freeze_cycle(const Bench& b, int64_t block, uint64_t latency) {
     const uint64_t start = b.line.arrival_of_bit(bit);
     if (k >= block + 4 || departure < start + 496) return start;
   }
+}
+
+// Cycle in which the row flags of `block` are taken, F_LEAD before its first word leaves
+uint64_t flags_cycle(const Bench& b, int64_t block) {
+  return b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + b.latency - kFlagLead;
+}
+
+// Staircase block that holds bit `bit` of transmit frame `frame`
+int64_t block_of_frame_bit(uint64_t frame, int bit) {
+  const int row = bit / dsn::kRowBits;
+  const int q = bit % dsn::kRowBits;
+  const int slot = q < dsn::kInfoBits ? q / dsn::kSlotInfoBits : (q - dsn::kInfoBits) / dsn::kSlotParityBits;
+  return static_cast<int64_t>((dsn::kSlotsPerFrame * frame + dsn::kSlotsPerRow * row + slot) / dsn::kBlockSize);
+}
+
+// Protection of every block that began to arrive before the final line stop
+struct BlockProtection {
+  std::vector<bool> is_protected;  // by block, from block 0
+  int64_t first_whole = 0;
+  int64_t first_protected = -1;
+  uint64_t stop_begin = UINT64_MAX;  // the last line stop
+  uint64_t margin = UINT64_MAX;      // cycles from there to the nearest taking of row flags
+};
+
+// Which blocks leave protected, from the frame that completed the lock and the arrival
+// cycles alone, for a staircase run that keeps its lock and whose line has no frame
+// offset. Blocks in `errored` took line errors. A decoded block settles with a zero
+// row set when no block up to the fourth after it, where it freezes at the latest,
+// took an error, because then no component that reaches it holds anything but a
+// codeword. The test fails where the outcome would need a decode result.
+BlockProtection block_protection(Result& r, const Bench& b, uint64_t lock_frame, const std::vector<int64_t>& errored,
+                                 uint64_t words_before_stop) {
+  BlockProtection p;
+  p.first_whole = (dsn::kSlotsPerFrame * static_cast<int64_t>(lock_frame) + dsn::kBlockSize - 1) / dsn::kBlockSize;
+  const int64_t first_error = errored.empty() ? INT64_MAX : *std::min_element(errored.begin(), errored.end());
+
+  // Stopped from the T_STOP-th cycle in a row without an arrival to the cycle before the next one
+  std::vector<std::pair<uint64_t, uint64_t>> stops;
+  const uint64_t words = b.line.words_out();
+  for (uint64_t word = lock_frame * kFrame; word < words_before_stop; ++word) {
+    const uint64_t arrival = b.line.arrival_of_bit(word * dsn::kWordBits);
+    const uint64_t next = word + 1 < words ? b.line.arrival_of_bit((word + 1) * dsn::kWordBits) : UINT64_MAX;
+    if (next - arrival > kStopCycles) {
+      stops.emplace_back(arrival + kStopCycles, next - 1);
+      p.stop_begin = arrival + kStopCycles;
+    }
+  }
+
+  // Chain rule from the partial block on
+  bool previous_whole = false;
+  int previous_settled = 0;  // 1 settled, 0 not, -1 open
+  bool open = false;
+  for (int64_t block = 0;; ++block) {
+    const uint64_t first_bit = stream_bit(b, block, 0, 0);
+    if (first_bit / dsn::kWordBits >= words_before_stop) break;
+    if (block < p.first_whole) {
+      p.is_protected.push_back(false);
+      continue;
+    }
+    const uint64_t first = b.line.arrival_of_bit(first_bit);
+    const uint64_t taken = flags_cycle(b, block);
+    const uint64_t last_bit = stream_bit(b, block, dsn::kBlockSize - 1, dsn::kBlockSize - 1);
+    const bool whole = b.line.has_arrived(last_bit);
+    const bool decoded = whole && b.line.arrival_of_bit(last_bit) < taken && previous_whole;
+    bool stopped = false;
+    for (const auto& stop : stops) stopped |= stop.first <= taken && stop.second >= first;
+    if (decoded && !stopped && previous_settled < 0 && !open) {
+      open = true;
+      r.fail("the protection of block %lld depends on a decode result of block %lld, which the line errors "
+             "leave open", static_cast<long long>(block), static_cast<long long>(block - 1));
+    }
+    const bool protects = decoded && !stopped && previous_settled == 1;
+    if (p.stop_begin != UINT64_MAX)
+      p.margin = std::min(p.margin, taken > p.stop_begin ? taken - p.stop_begin : p.stop_begin - taken);
+    p.is_protected.push_back(protects);
+    if (protects && p.first_protected < 0) p.first_protected = block;
+    previous_settled = protects ? 1 : !decoded ? 0 : block + 4 < first_error ? 1 : -1;
+    previous_whole = whole;
+  }
+  return p;
+}
+
+// A client word leaves unprotected when a frame-aligned word that holds one of its
+// bytes has a bit in a block that is not protected. Gives that block, or -1.
+int64_t unprotected_block(const BlockProtection& p, uint64_t frame, int index) {
+  const int per_row = dsn::kInfoBytes - dsn::kOhBytes;
+  int previous = -1;
+  for (int byte = 0; byte < dsn::kWordBytes; ++byte) {
+    const int q = index * dsn::kWordBytes + byte;
+    const int aligned = ((q / per_row) * dsn::kRowBytes + dsn::kOhBytes + q % per_row) / dsn::kWordBytes;
+    if (aligned == previous) continue;
+    previous = aligned;
+    for (int bit = aligned * dsn::kWordBits; bit < (aligned + 1) * dsn::kWordBits; ++bit) {
+      const int64_t block = block_of_frame_bit(frame, bit);
+      if (block >= static_cast<int64_t>(p.is_protected.size()) || !p.is_protected[block]) return block;
+    }
+  }
+  return -1;
 }
 
 void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
@@ -267,20 +368,48 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
   const Stall stalls[] = {{8, {10, 101, 250, 409}, {3, 120, 333, 470}},
                           {12, {40, 41, 300, 477}, {7, 99, 200, 301, 402}}};
   std::vector<RowSpan> rows;
+  std::vector<std::pair<uint64_t, int>> bursts;
   for (const Stall& stall : stalls) {
     for (int row : stall.rows) {
-      for (int column : stall.columns) b.line.add_burst(stream_bit(b, stall.block, row, column), 1);
+      for (int column : stall.columns) bursts.emplace_back(stream_bit(b, stall.block, row, column), 1);
       rows.push_back({stream_bit(b, stall.block, row, 0), stream_bit(b, stall.block, row, 477)});
     }
   }
-  b.line.add_burst(24 * dsn::kFrameBits + 1 * dsn::kRowBits + 30800, 600);
+  bursts.emplace_back(24 * dsn::kFrameBits + 1 * dsn::kRowBits + 30800, 600);
+  for (const auto& burst : bursts) b.line.add_burst(burst.first, burst.second);
+
+  // The stream starts at the first bit of frame 0 and no error touches FAS, MFAS or
+  // the mode byte. So frame 0 gives the candidate, frame 1 confirms it and is the
+  // first frame in frame, and frames 1 and 2 make the MFAS pair. Frame 2 is the first
+  // frame in lock, and with FORCE at staircase the mode is known from it on.
+  constexpr uint64_t kLockFrame = 2;
+  std::vector<int64_t> errored;
+  uint64_t injected = 0;
+  bool overhead_hit = false;
+  for (const auto& burst : bursts) {
+    for (uint64_t bit = burst.first; bit < burst.first + burst.second; ++bit) {
+      const int frame_bit = static_cast<int>(bit % dsn::kFrameBits);
+      errored.push_back(block_of_frame_bit(bit / dsn::kFrameBits, frame_bit));
+      overhead_hit |= frame_bit < 8 * 8;
+      ++injected;
+    }
+  }
+  r.check(b.line.stream_bit_of_tx_word(0) == 0 && !overhead_hit,
+          "the line has a frame offset or an error in the FAS, MFAS or mode byte, so the lock frame does not hold");
 
   // Every word of a stall row must be flagged, also those that leave before the freeze
   const int64_t stall_blocks[] = {stalls[0].block, stalls[1].block};
   uint64_t in_rows = 0;
   uint64_t in_rows_flagged = 0;
   std::vector<std::pair<uint64_t, int64_t>> departures;  // cycle and block of every stall-row word
+  struct Delivered {
+    uint64_t frame;
+    int index;
+    bool unprotected;
+  };
+  std::vector<Delivered> delivered;
   b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    delivered.push_back({place.frame_word / kFrame, place.index, (out.user & dsn::kUserUnprotected) != 0});
     for (size_t i = 0; i < rows.size(); ++i) {
       if (!payload_overlaps(b.line, place, rows[i].first, rows[i].last)) continue;
       ++in_rows;
@@ -294,6 +423,8 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
   for (const auto& departure : departures) {
     before_freeze += departure.first < freeze_cycle(b, departure.second, b.latency);
   }
+  // The drain stops the line at once
+  const uint64_t words_before_stop = b.line.words_out();
   finish_loop(r, b, false);
   r.note("stall rows: %llu words, %llu flagged uncorrectable, %llu of them left before their block froze; "
          "UNCORR_ROWS in the model %llu",
@@ -308,8 +439,47 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
           "not tested");
   r.check(b.model->counters().uncorrectable_rows >= 8 + 20, "model flagged only %llu rows",
           static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
-  r.check(b.rx.flagged(1) <= 8 * dsn::kPayloadWords, "%llu words flagged unprotected",
-          static_cast<unsigned long long>(b.rx.flagged(1)));
+
+  // Unprotected words by the chain rule after the lock and the line-stop rule
+  r.check(b.line.bits_flipped() == injected, "%llu line bits flipped, %llu injected",
+          static_cast<unsigned long long>(b.line.bits_flipped()), static_cast<unsigned long long>(injected));
+  const BlockProtection p = block_protection(r, b, kLockFrame, errored, words_before_stop);
+  std::string lock_blocks;
+  std::string stop_blocks;
+  for (size_t block = 0; block < p.is_protected.size(); ++block) {
+    if (p.is_protected[block]) continue;
+    std::string& list = static_cast<int64_t>(block) < p.first_protected ? lock_blocks : stop_blocks;
+    list += " " + std::to_string(block);
+  }
+  uint64_t expected = 0, expected_at_lock = 0, flagged = 0, missing = 0, extra = 0;
+  for (const Delivered& word : delivered) {
+    const int64_t block = unprotected_block(p, word.frame, word.index);
+    expected += block >= 0;
+    expected_at_lock += block >= 0 && block < p.first_protected;
+    flagged += word.unprotected;
+    missing += block >= 0 && !word.unprotected;
+    extra += block < 0 && word.unprotected;
+  }
+  r.note("lock in frame %llu, first whole block %lld, first protected block %lld, line stopped from cycle %llu; "
+         "blocks not protected:%s at the lock and%s at the stop; %llu words expected unprotected (%llu at the lock), "
+         "%llu flagged, of %zu delivered; row flags taken %llu cycles or more from the stop",
+         static_cast<unsigned long long>(kLockFrame), static_cast<long long>(p.first_whole),
+         static_cast<long long>(p.first_protected), static_cast<unsigned long long>(p.stop_begin),
+         lock_blocks.c_str(), stop_blocks.empty() ? " none" : stop_blocks.c_str(),
+         static_cast<unsigned long long>(expected), static_cast<unsigned long long>(expected_at_lock),
+         static_cast<unsigned long long>(flagged), delivered.size(), static_cast<unsigned long long>(p.margin));
+  r.check(!delivered.empty() && delivered.front().frame == kLockFrame && delivered.front().index == 0,
+          "the first client word is not payload word 0 of frame %llu", static_cast<unsigned long long>(kLockFrame));
+  r.check(delivered.size() == b.rx.matched() + b.rx.mismatched(), "%zu client words placed, %llu delivered",
+          delivered.size(), static_cast<unsigned long long>(b.rx.matched() + b.rx.mismatched()));
+  r.check(p.first_protected > p.first_whole && !stop_blocks.empty() && expected_at_lock > 0 &&
+              expected > expected_at_lock,
+          "the rule leaves no unprotected block at the lock or at the stop, so the flag was not tested there");
+  r.check(missing == 0 && extra == 0,
+          "%llu words flagged unprotected that the rule leaves protected and %llu words that it leaves unprotected "
+          "not flagged (%llu expected, %llu flagged)",
+          static_cast<unsigned long long>(extra), static_cast<unsigned long long>(missing),
+          static_cast<unsigned long long>(expected), static_cast<unsigned long long>(flagged));
 }
 
 void test_row_flags_gapped(Result& r, const RunOptions& o) { row_flags_gapped(r, o, 2541); }
@@ -317,9 +487,6 @@ void test_row_flags_gapped_l3561(Result& r, const RunOptions& o) { row_flags_gap
 
 // ---------------------------------------------------------------------------
 // Short line stops at the operating point
-
-constexpr uint64_t kStopCycles = 256;  // T_STOP
-constexpr uint64_t kFlagLead = 6;      // F_LEAD
 
 // Blocks of the first and last byte of a client word, counted from transmit frame 0
 struct BlockSpan {
@@ -336,11 +503,6 @@ BlockSpan payload_blocks(const PayloadPlace& place) {
     return (dsn::kSlotsPerFrame * frame + dsn::kSlotsPerRow * (q / per_row) + slot) / dsn::kBlockSize;
   };
   return {block_of(0), block_of(dsn::kWordBytes - 1)};
-}
-
-// Cycle in which the row flags of `block` are taken, F_LEAD before its first word leaves
-uint64_t flags_cycle(const Bench& b, int64_t block) {
-  return b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + b.latency - kFlagLead;
 }
 
 // The line stops for `idle` cycles in the middle of a block, after the warm-up. Every

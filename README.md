@@ -101,13 +101,12 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but the check allows eight frames of words (1,904) flagged unprotected, a bound set before the settled-block and line-stop rules. Both flag 2,403 words (3,351 at L 3,561): the partial block, the first whole block and the block after it at the lock, then the block in mid-arrival at the final line stop and the blocks whose row flags are taken after that stop begins. A check in blocks derived from the specification is proposed in its place; the bound stays until that is approved. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | The whole top meets 320 MHz with +41 ps (`make synth`). The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, the scheduler misses by 211 ps on paths from its input port `resp_i` into the router, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` before this release's changes), so neither can be laid out alone yet. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | A `.ci/run` on a clean clone of this release before its last two changes to `.ci/run` (commit c8feb78, on the 8-core machine with little else running) took 4,738 s: lint and elaboration 368 s, then the tests 4,364 s, with `make formal` (1,955 s) and `make mutants` (2,400 s) beside them, and coverage 5 s. Every test suite passed (both top-level builds with only the two listed tests failing as listed) and coverage passed, but `make formal` failed on two time-outs and `make mutants` on the m30 proof, both because they ran at a lower priority beside the builds. CI now runs them at the normal priority, as in the run before (3,668 s), which passed them; at that priority beside the same builds the two proofs passed in 232 s and 139 s. A whole run with that change has not been made. The steps use about 27,500 s of processor time, so no order of them can end a run on eight cores in under about 57 minutes. The top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0). Lint still runs before the tests and the two testbenches are built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
+| CI time | A `.ci/run` on a clean clone of this release before its last two changes to `.ci/run` (commit c8feb78, on the 8-core machine with little else running) took 4,738 s: lint and elaboration 368 s, then the tests 4,364 s, with `make formal` (1,955 s) and `make mutants` (2,400 s) beside them, and coverage 5 s. Every test suite passed (both top-level builds with only the two tests then listed failing as listed) and coverage passed, but `make formal` failed on two time-outs and `make mutants` on the m30 proof, both because they ran at a lower priority beside the builds. CI now runs them at the normal priority, as in the run before (3,668 s), which passed them; at that priority beside the same builds the two proofs passed in 232 s and 139 s. A whole run with that change has not been made. The steps use about 27,500 s of processor time, so no order of them can end a run on eight cores in under about 57 minutes. The top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0). Lint still runs before the tests and the two testbenches are built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Assertions from an unknown start | In the RTL started from unknown state (`make gate-reset-rtl`), `gate_holds_a` of `dsn_store_lane` fails in every cycle because it compares syndrome state that has no reset, and `a_cycles_count` of `dsn_perf_monitor` fails once after reset. CI starts from random values and does not see this. |
