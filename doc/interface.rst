@@ -402,6 +402,11 @@ row the lock is lost, the window is flushed and the lock is sought again, even
 if the frame position has not changed. This catches a far-end restart whose
 new frame start falls on the old position.
 
+For example, when a clean stream starts at a frame boundary, the FAS of frame
+0 is the candidate and the FAS of frame 1 confirms it, so frame 1 is the first
+frame in frame. Frames 1 and 2 complete the lock, and frame 2 is the first
+frame that arrives in lock.
+
 A frame-aligned word is complete when the line word that holds its last bit
 has been taken. Call that cycle the word's arrival. All receive timing below
 counts from arrivals.
