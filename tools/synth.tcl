@@ -134,6 +134,24 @@ puts "register to register"
 report_checks -from [all_registers] -to [all_registers] -path_count 100 -format end
 report_checks -from [all_registers] -to [all_registers] -path_count 3
 
+# Worst path of each port bus, from which the budgets of a unit laid out alone are
+# taken: an input's slack gives its path to the registers, an output's its arrival
+puts "==== ports"
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  set buses [dict create]
+  foreach port $ports {
+    dict lappend buses [regsub {\[.*$} [get_name $port] {}] $port
+  }
+  foreach bus [lsort [dict keys $buses]] {
+    puts "port $direction $bus bits [llength [dict get $buses $bus]]"
+    if {$direction eq "input"} {
+      report_checks -from [dict get $buses $bus] -format end
+    } else {
+      report_checks -to [dict get $buses $bus] -format end
+    }
+  }
+}
+
 puts "==== cells"
 report_cell_usage
 report_design_area
