@@ -34,5 +34,13 @@ ifeq ($(DESIGN_NAME),dsn_sc_arrival)
 export CORE_UTILIZATION = 20
 endif
 
+# The window memory's 20 macros leave narrow channels, and at 40% utilization global
+# routing was left with an overflow of about 31,700 tracks after timing repair. It is
+# placed at 25% and a lower density to spread the cells around the macros.
+ifeq ($(DESIGN_NAME),dsn_window_memory)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY    = 0.45
+endif
+
 # Hold repair past the buffer limit of the flow's own repair
 export POST_CTS_TCL = $(DESIGN_DIR)/post_cts.tcl
