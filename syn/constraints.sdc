@@ -34,13 +34,89 @@ foreach pin [get_pins -quiet -of_objects [get_nets -quiet clk]] {
     break
   }
 }
+
+proc set_input_budget {ports max_delay} {
+  global neighbour_clock_pin
+  if {[llength $neighbour_clock_pin] > 0} {
+    set_input_delay -clock clk -max $max_delay -reference_pin $neighbour_clock_pin $ports
+  } else {
+    set_input_delay -clock clk -max $max_delay $ports
+  }
+}
+
+set_input_budget $data_inputs [expr {$clock_period * 0.33}]
 if {[llength $neighbour_clock_pin] > 0} {
-  set_input_delay -clock clk -max [expr {$clock_period * 0.33}] -reference_pin $neighbour_clock_pin \
-    $data_inputs
   set_input_delay -clock clk -min 30 -reference_pin $neighbour_clock_pin $data_inputs
 } else {
-  set_input_delay -clock clk -max [expr {$clock_period * 0.33}] $data_inputs
   set_input_delay -clock clk -min 30 $data_inputs
+}
+
+# Border budgets from the whole top
+#
+# A unit laid out alone whose border path misses the common third of a cycle takes the
+# budget of that path from the whole top instead. Each side is timed in its own unit
+# netlist (make synth-unit-NAME, ports section of the log): the driver's arrival at its
+# output and the receiver's path from its input to a register, setup included. What is
+# left of the cycle less the setup uncertainty is split evenly, so the receiver's input
+# delay and the driver's output delay add up to 3,065 ps. The minimum delays stay as
+# above. The synthesis tool returns the design as an object and the router as a name.
+set unit [current_design]
+if {![regexp {^\w+$} $unit]} {
+  set unit [get_name $unit]
+}
+
+# The synthesis tool aims at its own estimate of the layout, which starts every input
+# path early by the depth of the clock tree it expects unless the clock is given a
+# latency. Our inputs are counted from a register's clock pin and get no such head
+# start, so in these two units, whose input paths are long, a zero latency keeps the
+# estimate from spending that time. Once the tree is built its own delays count.
+switch -- $unit {
+  dsn_window_scheduler -
+  dsn_syndrome_store {
+    set_clock_latency 0 [get_clocks clk]
+  }
+}
+
+switch -- $unit {
+  dsn_window_scheduler {
+    # Decoder responses leave the decoders' output registers after 98 ps and need
+    # 2,239 ps from resp_i into the router's buffer and pick registers.
+    set_input_budget [get_ports resp_i*] 462
+
+    # The aligner's word leaves its output registers after 134 ps and needs 2,079 ps
+    # from word_i into the row flags.
+    set_input_budget [get_ports word_i*] 560
+
+    # The column load comes 443 ps after the edge from the arrival unit's block
+    # register and needs 2,090 ps from col_load_i into the row flags.
+    set_input_budget [get_ports col_load_i*] 709
+
+    # Far side of the store's upd_i and arriving_slot_i
+    set_output_delay -clock clk -max 2600 [get_ports upd_o*]
+    set_output_delay -clock clk -max 2531 [get_ports arriving_slot_o*]
+  }
+  dsn_syndrome_store {
+    # Updates leave the router's output registers after 99 ps and need 2,234 ps from
+    # upd_i through the merges into the near and arriving-set queues.
+    set_input_budget [get_ports upd_i*] 465
+
+    # The arriving slot leaves its register in the scheduler after 110 ps and needs
+    # 2,108 ps from arriving_slot_i into the arriving-set queues, once upd_i has its
+    # budget above.
+    set_input_budget [get_ports arriving_slot_i*] 534
+  }
+  dsn_bch_decoder {
+    # Far side of the scheduler's resp_i
+    set_output_delay -clock clk -max 2603 [get_ports resp_o*]
+  }
+  dsn_rx_aligner {
+    # Far side of the scheduler's word_i
+    set_output_delay -clock clk -max 2505 [get_ports word_o*]
+  }
+  dsn_sc_arrival {
+    # Far side of the scheduler's col_load_i
+    set_output_delay -clock clk -max 2356 [get_ports col_load_o*]
+  }
 }
 
 # The reset is asserted asynchronously and released through the reset synchronizers,
