@@ -34,12 +34,16 @@ ifeq ($(DESIGN_NAME),dsn_sc_arrival)
 export CORE_UTILIZATION = 20
 endif
 
-# The window memory's 20 macros leave narrow channels, and at 40% utilization global
-# routing was left with an overflow of about 31,700 tracks after timing repair. It is
-# placed at 25% and a lower density to spread the cells around the macros.
+# The window memory's 31 macros have their pins on one edge (525 on each wide one).
+# With the usual halo, which the macro placer keeps only on the pin side, they were
+# packed about 3 um apart with pins facing the next macro's back, and global routing
+# did not converge. They get a full 10 um halo on every side, in a die at 25%
+# utilization with the cells spread at a lower density.
 ifeq ($(DESIGN_NAME),dsn_window_memory)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY    = 0.45
+export MACRO_PLACE_HALO = 10 10
+export RTLMP_ARGS       = -halo_width 10 -halo_height 10 -use_full_halo -target_util 0.45
 endif
 
 # Hold repair past the buffer limit of the flow's own repair
