@@ -34,6 +34,11 @@ ifeq ($(DESIGN_NAME),dsn_sc_arrival)
 export CORE_UTILIZATION = 20
 endif
 
+# The scheduler has 26,922 port bits and is placed at 15% for the same reason.
+ifeq ($(DESIGN_NAME),dsn_window_scheduler)
+export CORE_UTILIZATION = 15
+endif
+
 # The window memory's 31 macros have their pins on one edge (525 on each wide one).
 # With the usual halo, which the macro placer keeps only on the pin side, they were
 # packed about 3 um apart with pins facing the next macro's back, and global routing
