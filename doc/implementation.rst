@@ -38,6 +38,76 @@ whose outputs are timed. ``test_mode_i`` is a false path because it is static
 in operation and only holds the clock gates open. Units laid out alone have
 no ``test_mode_i``, so that exception is set only where the port exists.
 
+Border budgets
+~~~~~~~~~~~~~~
+
+The syndrome store and the scheduler are far too large to be laid out with
+their neighbours, and alone each of them missed the common third of a cycle
+on an input. On those borders a unit laid out alone takes its budgets from
+the timing of the whole top instead. We time each side in its own unit
+netlist (the ports section of ``make synth-unit-NAME``): the driver's arrival
+at its output and the receiver's path from its input to a register, setup
+included. What is left of 3,065 ps (the period less the setup uncertainty) is
+split evenly, so the receiver's input delay and the driver's output delay add
+up to 3,065 ps and the two units alone cover the whole path at the top. The
+driver keeps its tighter output budget whenever it is laid out. The minimum
+delays stay as above. ``syn/constraints.sdc`` sets the budgets by unit name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Border (driver to receiver)
+     - Driver arrival (ps)
+     - Receiver path (ps)
+     - Left at the top (ps)
+     - Input delay (ps)
+     - Output delay (ps)
+   * - ``dsn_bch_decoder`` ``resp_o`` to scheduler ``resp_i``
+     - 98
+     - 2,239
+     - 728
+     - 462
+     - 2,603
+   * - scheduler ``upd_o`` to store ``upd_i``
+     - 99
+     - 2,234
+     - 732
+     - 465
+     - 2,600
+   * - scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
+     - 110
+     - 2,108
+     - 847
+     - 534
+     - 2,531
+   * - ``dsn_rx_aligner`` ``word_o`` to scheduler ``word_i``
+     - 134
+     - 2,079
+     - 852
+     - 560
+     - 2,505
+   * - ``dsn_sc_arrival`` ``col_load_o`` to scheduler ``col_load_i``
+     - 443
+     - 2,090
+     - 532
+     - 709
+     - 2,356
+
+The first two rows come from the runs of each unit with the common budgets.
+The other three borders only missed once the first two had their budgets,
+so their receiver paths come from that second run. Every other port keeps
+the common budget.
+
+The synthesis tool aims at its own estimate of the layout, not at the
+reported slack, and that estimate starts every input path early by the depth
+of the clock tree it expects (270 to 280 ps in these two units). Our inputs
+are counted from a register's clock pin and get no such head start. With the
+budgets alone, the tool spent each gain on area and the reported slack
+missed on the next input (see Results). The store and the scheduler are
+therefore given a clock latency of zero, which takes the tree out of the
+estimate. Once the tree is built the flow times it as it is, so the layout
+does not change.
+
 Synthesis
 ---------
 
@@ -49,8 +119,9 @@ is built with the top's values (``OUTSTANDING = 32`` for
 ``dsn_window_scheduler``). ``make synth-units`` runs every unit. Each run
 writes the netlist, the stages that guide the equivalence check, and a log
 with cells, area, worst and total negative slack, the 300 worst endpoints,
-the 30 worst paths, and the worst path from inputs, to outputs and between
-registers. Everything goes to ``build/syn_flow``.
+the 30 worst paths, the worst path from inputs, to outputs and between
+registers, and the worst path of each port bus (the ports section, from which
+the border budgets below are taken). Everything goes to ``build/syn_flow``.
 
 The whole top is too large for one synthesis run on our machines, so
 ``make synth`` builds it in parts. The top is elaborated with its hierarchy
@@ -114,7 +185,7 @@ Reduced sizes
 ~~~~~~~~~~~~~
 
 The whole top is far too large for one layout, and the syndrome store (about
-800,000 cells) and the scheduler (about 420,000) are the largest units. We
+800,000 cells) and the scheduler (about 510,000) are the largest units. We
 tried which smaller values of ``dsn_fec_pkg::dsn_cfg_t`` build, by elaborating
 each large unit with the value set in the package and synthesizing the ones
 that elaborated:
@@ -259,7 +330,10 @@ no layout estimate for an assembled netlist.
 
 Synthesis of each unit alone at the slow corner, from ``make synth-units``
 (each line is ``make synth-unit-NAME``). These are the netlists that the
-whole-top figures above assemble:
+whole-top figures above assemble, except for the store, the scheduler, the
+component decoder, the aligner and the arrival unit, which were synthesized
+again with the border budgets of this release (the whole top has not been
+assembled from those five):
 
 .. list-table::
    :header-rows: 1
@@ -272,26 +346,26 @@ whole-top figures above assemble:
      - Register to register (ps)
      - Layout estimate (ps)
    * - ``dsn_bch_decoder`` (one of 16)
-     - 12,519
+     - 12,523
      - 628
-     - 1,489
+     - 1,490
+     - +364
      - +1,209
-     - +1,209
-     - +1,240
+     - +170
    * - ``dsn_syndrome_store``
-     - 795,424
+     - 796,426
      - 118,576
-     - 120,488
-     - -200
-     - +508
-     - +9
+     - 120,285
+     - -158
+     - +515
+     - +25
    * - ``dsn_window_scheduler``
-     - 504,665
-     - 79,609
-     - 70,250
-     - -226
-     - +247
-     - not read
+     - 512,802
+     - 79,653
+     - 70,919
+     - +94
+     - +554
+     - +35
    * - ``dsn_window_memory``
      - 378,529
      - 59,758
@@ -300,12 +374,12 @@ whole-top figures above assemble:
      - +487
      - +85
    * - ``dsn_rx_aligner``
-     - 21,872
+     - 21,961
      - 5,833
-     - 3,247
-     - +1,010
-     - +1,010
-     - +994
+     - 3,299
+     - +426
+     - +989
+     - +169
    * - ``dsn_rx_deframer``
      - 29,135
      - 7,808
@@ -328,12 +402,12 @@ whole-top figures above assemble:
      - +915
      - +528
    * - ``dsn_sc_arrival``
-     - 270,785
+     - 272,776
      - 38,018
-     - 39,077
-     - +471
-     - +471
-     - +471
+     - 39,193
+     - +176
+     - +242
+     - -200
    * - ``dsn_rs_decoder``
      - 267,373
      - 28,384
@@ -348,6 +422,57 @@ whole-top figures above assemble:
      - +885
      - +885
      - +216
+
+The decoder's, the aligner's and the arrival unit's worst paths are now the
+outputs that carry the far side of a border budget (``resp_o``, ``word_o``
+and ``col_load_o``). The arrival unit misses its budget in the layout
+estimate, which adds the clock tree at its outputs and buffers behind the
+block register ``complete_block_q``, where its worst paths to ``col_load_o``
+(16,324 bits) start. With the
+common budgets it had +471 ps on every figure.
+
+The store and the scheduler were synthesized four times on the way to the
+border budgets, each run with ``make synth-unit-NAME`` at two threads on the
+shared machine. The worst path is named with its slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraints
+     - Scheduler (ps)
+     - Store (ps)
+     - Time and peak memory (scheduler, store)
+   * - Common budgets
+     - -205, ``resp_i`` into ``u_route.upd_q`` (estimate +40)
+     - -200, ``upd_i`` into ``u_near_queue.array_q`` (estimate +9)
+     - 14.4 min 2.7 GB, 14.2 min 2.0 GB
+   * - ``resp_i`` and ``upd_i`` budgets
+     - -56, ``col_load_i`` and ``word_i`` into ``u_flags.rows_q``
+       (estimate +15)
+     - -74, ``arriving_slot_i`` into ``u_arriving_queue.array_q``
+       (estimate +11)
+     - 12.3 min 2.5 GB, 8.0 min 2.0 GB
+   * - All five budgets
+     - -145, ``word_i`` into ``u_flags.rows_q`` (estimate +5)
+     - -133, ``upd_i`` into ``u_arriving_queue.array_q`` (estimate +25)
+     - 7.0 min 2.6 GB, 7.8 min 2.0 GB
+   * - All five budgets and a zero clock latency (this release)
+     - +94, ``resp_i`` into ``u_route.pick_q`` (estimate +35)
+     - -158, ``upd_i`` into ``u_near_queue.array_q`` (estimate +25)
+     - 5.6 min 2.5 GB, 4.6 min 1.9 GB
+
+Each budget gave the receiving logic more time, and the next run used it.
+In the second run the scheduler's path from ``resp_i`` had grown from 2,239
+to 2,523 ps, and by the third the store's path from ``upd_i`` had grown from
+2,234 to 2,733 ps, while the layout estimate stayed just met. With the clock tree taken out of
+the estimate the scheduler meets alone on both figures, with +554 ps between
+registers. The store still misses on the reported slack. Its path from
+``upd_i`` runs through nets of 33 to 71 loads on x1 and x2 cells, which the
+synthesis tool leaves for layout to buffer and counts as built only in its
+estimate, where the store meets with +25 ps (worst path ``read_slot_i`` to
+``read_state_o``). Between registers it has +515 ps, so no path inside the
+store misses. The miss of 304 ps inside the arriving-set queue that was
+reported for an earlier RTL is not seen on this one.
 
 A unit alone sees each input arrive 1,031 ps after the edge, so its worst
 slack is often on an input. At the top most unit inputs come straight from a
@@ -366,7 +491,13 @@ estimate is now ``target_q`` to ``parity_q`` at +528 ps.
 Layout of each unit on its own, from ``make pnr PNR_UNIT=NAME``, and the
 proof of the routed netlist from ``make equiv PNR_UNIT=NAME``. The first seven
 units ran with ``PNR_CORES=4`` under ``make pnr-units``, the others one at a
-time with ``PNR_CORES=3``:
+time with ``PNR_CORES=3``. The component decoder, the aligner and the window
+memory were laid out again for this release with ``PNR_CORES=2``, the first
+two because they carry the far side of a border budget (2:42 and 2:44 of
+wall time, 0.5 GB, and 35 s and 73 s for their proofs at 1.2 and 0.9 GB).
+The window memory took 45 minutes to the checks with a peak of 6.5 GB in
+detailed routing, which ended with no violation, and its proof 13.5 minutes
+with a peak of 6.3 GB:
 
 .. list-table::
    :header-rows: 1
@@ -397,17 +528,17 @@ time with ``PNR_CORES=3``:
      - proved
    * - ``dsn_bch_decoder``
      - routed, GDS
-     - 13,787
-     - +1,531 / +1,913
-     - +24 / +11
+     - 13,712
+     - +240 / +346
+     - +22 / +11
      - 0
      - 0
      - proved
    * - ``dsn_rx_aligner``
      - routed, GDS
-     - 26,363
-     - +1,050 / +1,829
-     - +10 / +5
+     - 26,281
+     - +265 / +401
+     - +15 / +5
      - 0
      - 0
      - proved
@@ -460,17 +591,34 @@ time with ``PNR_CORES=3``:
      - 0
      - proved
    * - ``dsn_window_memory``
-     - clock tree, stopped in global routing
-     - not reached
-     - +122 (WC, after the clock tree)
-     - +8 (BC, after the clock tree)
-     - not reached
-     - not reached
-     - not run
+     - routed, GDS
+     - 486,062
+     - +241 / +548
+     - +21 / +10
+     - 0
+     - 0
+     - proved
 
 Cells after layout count standard cells with tap cells and without fill.
 The arrival unit has 17,595 port bits, and at the usual 40% utilization its
 die edge has room for only 13,128 pins, so ``syn/config.mk`` places it at 20%.
+The scheduler has 26,922 port bits and is placed at 15%.
+
+The window memory has 31 macros (20 ``fakeram7_256x256`` and 11
+``fakeram7_256x32``), each with every pin on one edge, 525 of them on a wide
+macro. With the usual 2 µm halo, which the macro placer keeps only on the
+pin side, it packed them about 3 µm apart in a band across the middle of
+the die, with pins facing the back of the next macro. At 40% utilization the
+global routing then ended with an overflow of 31,686 tracks after repair. At
+25% utilization and a placement density of 0.45 with the same halo it was
+no better (first routes 460,866 tracks over, still 3,037 after 22 of its
+30 rounds, when we stopped it). ``syn/config.mk`` now gives the window
+memory a full 10 µm halo on every side as well, so the macros stand 20 µm
+apart, and global routing then converged after 11 rounds with 0.4% of the
+die above what detailed routing can fill. Hold repair added 747 buffers
+after the clock tree and 8,570 after global routing, and the worst setup
+slack at the slow corner was +161 ps after the clock tree and +86 ps after
+global routing.
 Every unit was laid out at the full size of the configuration, on the RTL of
 this release. With hold
 apart from setup and the inputs counted from the unit's own clock tree, hold
@@ -497,20 +645,23 @@ the slow corner, of ``make synth`` for the whole top and of
      - Proposed RTL change
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
-     - -226 (-109 before the receive changes)
-     - The unit's 1,031 ps input budget in front of the full ranks of an
-       arriving group (pairwise lane compares and a popcount of up to 47
-       bits) and the write into the 32 buffer entries. At the top ``resp_i``
-       comes from the output registers of the component decoders and the
-       path does not fail. To close it at the unit too, keep groups unranked
-       in the buffer and rank the buffer head when it is loaded, and compare
-       the raw lane bits of each pair of flips for each pair of halves beside
-       the half compares.
+     - -205 with the common budgets, +94 with the border budgets
+     - Closed by the border budgets (see Constraints), with no change in the
+       RTL. With the common 1,031 ps the path misses in front of the full
+       ranks of an arriving group (pairwise lane compares and a popcount of
+       up to 47 bits) and the write into the 32 buffer entries. Should the
+       common budget be wanted again, keep groups unranked in the buffer and
+       rank the buffer head when it is loaded, and compare the raw lane bits
+       of each pair of flips for each pair of halves beside the half
+       compares.
    * - ``dsn_syndrome_store``
      - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
-     - -200
+     - -200 with the common budgets, -158 with the border budgets (layout
+       estimate +25)
      - The input budget in front of the two merges and the placement into
-       the queue array. At the top ``upd_i`` comes from the router's output
+       the queue array. With its border budget of 465 ps the path still
+       misses in the reported slack, through nets of up to 71 loads that the
+       synthesis tool leaves to layout. At the top ``upd_i`` comes from the router's output
        register and the path does not fail. To close it at the unit too,
        register the placed items with their places and write enables, write
        the banks from that stage in the next cycle, and let the head read take
@@ -784,23 +935,37 @@ What was not run
 - The lite netlist was not simulated at gate level.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- Layout was run for every unit but the syndrome store and the scheduler.
-  Alone, each of those two misses its input budget in synthesis, and neither
-  has a reduced size that both builds and meets timing (see Reduced sizes),
-  so neither was laid out and ``make pnr-units``, which lists them, fails.
-- The window memory was laid out again on the RTL that meets alone in
-  synthesis, and was stopped in global routing for lack of time. It
-  therefore has no detailed routing, GDS or equivalence proof on this RTL.
-  After the clock tree its worst setup slack was +122 ps at the slow corner
-  (``arrival_ahead_i`` to ``u_rmw.used``) and its worst hold slack +8 ps at
-  the fast corner, after the repair had added 272 hold buffers, with no hold
-  violation left at either corner (``make pnr-only PNR_UNIT=dsn_window_memory``
-  on the netlist of ``make synth-unit-dsn_window_memory``, report of the
-  clock tree stage). When it was stopped, global routing was routing every
-  net anew after its repair had left an overflow of 31,686 tracks, so it is
-  not known whether this layout routes. An earlier layout, on the RTL before the change to the
+- The whole top was not assembled again (``make synth``) from the netlists
+  of the store, the scheduler, the decoder, the aligner and the arrival unit
+  made with the border budgets, so its figures above are those of the
+  common budgets.
+- Layout was run for every unit but the syndrome store and the scheduler,
+  so ``make pnr-units``, which lists them, fails. A layout of the scheduler
+  at full size, on the netlist that meets alone, was started
+  (``make pnr-only PNR_UNIT=dsn_window_scheduler`` with ``PNR_CORES=2``, a
+  die of 692 µm at 15% utilization) and stopped for lack of time after
+  39 minutes, at the start of the resizing after global placement. Global
+  placement alone took 33 minutes with a peak of 5.2 GB. It ended with the
+  worst 1% of the die at 1.12 times the routing target (1.96 early on) and
+  a worst slack of -425 ps in the placer's own timing, before any repair.
+  Whether the scheduler routes and meets timing at both corners is
+  therefore not known.
+- The store was not laid out. Alone it still misses on ``upd_i`` in the
+  reported slack, and a layout of about 800,000 cells was not tried in the
+  time and memory we had.
+- The arrival unit carries the far side of the scheduler's ``col_load_i``
+  budget (``col_load_o`` must arrive within 709 ps) but was not laid out
+  again with it. Its synthesis with that budget
+  (``make synth-unit-dsn_sc_arrival``, 272,776 cells) meets it with +176 ps
+  in the reported slack, but the layout estimate misses by 200 ps on
+  ``col_load_o``. Its layout in the table above was made with the common
+  budgets and does not show that it meets the new one.
+- The window memory's earlier layout, on the RTL before the change to the
   flip combining, reached global routing with setup +83 ps at both corners
-  and one hold endpoint 1 ps short at the slow corner.
+  and one hold endpoint 1 ps short at the slow corner. On the present RTL
+  at 40% utilization it was stopped in global routing after its repair had
+  left an overflow of 31,686 tracks. The layout in the table above is the
+  first one of this RTL to finish.
 - The store was not laid out at a reduced size. Selecting one needs a
   configuration value in the package that the layout's file list can pick,
   which is not there yet, and the store misses its input budget at every

@@ -85,8 +85,8 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch of the RS decoder it changed, and m35, drawn in its place, is killed. In the last CI run (2,400 s) the table ran at a lower priority and the m30 proof failed: its first strategy ran out of its 600 s on one partition and the fallback engine stopped with an internal error. CI runs the table at the normal priority again, as in the run before, where m30 was proved; a whole CI run with that change has not been made | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +41 ps, total 0, no failing endpoint, on the RTL of this release with the line-stop protection: 2,833,740 cells, 418,432 registers, 472,235 µm² for the full build; the worst paths are the sequencer's group budget in the scheduler. Before the window memory's flip-combining change it missed by 18 ps at 28 `gather_mask` endpoints of one flip-combining unit | `make synth` |
-| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` laid out again on its changed RTL and stopped in global routing for lack of time (after the clock tree setup +122 ps and hold +8 ps, no negative slack at either corner); the syndrome store and the scheduler not laid out | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +41 ps, total 0, no failing endpoint, on the RTL of this release with the line-stop protection: 2,833,740 cells, 418,432 registers, 472,235 µm² for the full build; the worst paths are the sequencer's group budget in the scheduler. Before the window memory's flip-combining change it missed by 18 ps at 28 `gather_mask` endpoints of one flip-combining unit. Alone with their border budgets from the whole top, the scheduler meets with +94 ps and the store misses by 158 ps on `upd_i` (known issue) | `make synth`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget; the syndrome store not laid out, and the scheduler's layout stopped for lack of time after global placement | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
@@ -104,8 +104,8 @@ runner fails on any other failure and on a listed test that passes.
 | Unprotected words after a lock on a gapped line | `row_flags_gapped` (also at L 3,561): design and model agree word for word, but the check allows eight frames of words (1,904) flagged unprotected, a bound set before the settled-block and line-stop rules. Both flag 2,403 words (3,351 at L 3,561): the partial block, the first whole block and the block after it at the lock, then the block in mid-arrival at the final line stop and the blocks whose row flags are taken after that stop begins. A check in blocks derived from the specification is proposed in its place; the bound stays until that is approved. |
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
-| Timing | The whole top meets 320 MHz with +41 ps (`make synth`). The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, the scheduler misses by 211 ps on paths from its input port `resp_i` into the router, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` before this release's changes), so neither can be laid out alone yet. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
-| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
+| Timing | The whole top meets 320 MHz with +41 ps (`make synth`), assembled from unit netlists made with the common port budgets; it has not been assembled again from the netlists made with this release's border budgets. The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +94 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 158 ps on paths from `upd_i` into its near queue (`make synth-unit-dsn_syndrome_store`), through nets of up to 71 loads that synthesis leaves for layout to buffer. Its layout estimate meets with +25 ps and it has +515 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
+| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | A `.ci/run` on a clean clone of this release before its last two changes to `.ci/run` (commit c8feb78, on the 8-core machine with little else running) took 4,738 s: lint and elaboration 368 s, then the tests 4,364 s, with `make formal` (1,955 s) and `make mutants` (2,400 s) beside them, and coverage 5 s. Every test suite passed (both top-level builds with only the two listed tests failing as listed) and coverage passed, but `make formal` failed on two time-outs and `make mutants` on the m30 proof, both because they ran at a lower priority beside the builds. CI now runs them at the normal priority, as in the run before (3,668 s), which passed them; at that priority beside the same builds the two proofs passed in 232 s and 139 s. A whole run with that change has not been made. The steps use about 27,500 s of processor time, so no order of them can end a run on eight cores in under about 57 minutes. The top-level tests and the proofs start longest first, and the decode-core bench is compiled at -O1 (start-up code at -O0). Lint still runs before the tests and the two testbenches are built one after the other, to keep the compilers' peak memory within the machine's 24 GiB. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
