@@ -22,10 +22,21 @@ gold-nomatch next_mask
 gold-nomatch this_bytes
 gold-nomatch next_bytes
 
+# Both register arrays take one partition, whose induction smtbmc solves in about a minute,
+# where comparison by SAT took half a minute for each of its 264 slices
+[partition *]
+merge rs_rows block_bad_rows
+
+[strategy arrays]
+use sby
+engine smtbmc bitwuzla
+depth 1
+apply dsn_rx_deframer.block_bad_rows
 
 [strategy comb]
 use sat
 depth 1
+noapply dsn_rx_deframer.block_bad_rows
 noapply dsn_rx_deframer.tvalid_o
 noapply dsn_rx_deframer.tlast_o
 noapply dsn_rx_deframer.tuser_o

@@ -31,15 +31,31 @@ gold-nomatch u_overhead.take_i
 gold-nomatch frame_end
 gold-nomatch u_overhead.frame_end_i
 
+# The partitions that hold chain_start go first to PDR with generalization, which proves
+# them in seconds. The strategy is kept off the others, where ABC stopped on an internal
+# assertion in two of three runs. Plain PDR takes what is left, or what it failed on.
 [strategy comb]
 use sat
 depth 1
+noapply dsn_tx_gearbox.enc_word
+noapply dsn_tx_gearbox.enc_word.0
+noapply dsn_tx_gearbox.enc_word.1
+noapply dsn_tx_gearbox.enc_word.2
+noapply dsn_tx_gearbox.enc_word.10
+noapply dsn_tx_gearbox.enc_word.530
+
+[strategy chain]
+use sby
+engine abc pdr -n -c
+timeout 300
+apply dsn_tx_gearbox.enc_word
+apply dsn_tx_gearbox.enc_word.0
+apply dsn_tx_gearbox.enc_word.1
+apply dsn_tx_gearbox.enc_word.2
+apply dsn_tx_gearbox.enc_word.10
+apply dsn_tx_gearbox.enc_word.530
 
 [strategy reset]
 use sby
 engine abc pdr
 timeout 600
-
-[strategy reset_generalized]
-use sby
-engine abc pdr -n -c
