@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -91,10 +92,14 @@ def run(command, cwd, log, timeout, env=None):
     with open(log, "a") as out:
         out.write(f"$ {' '.join(command)}\n")
         out.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
         try:
-            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  env=environment, timeout=timeout).returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            # The whole group goes, so that no simulation of the step runs on
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             out.write(f"wall-clock time-out after {timeout} s\n")
             return None
 
