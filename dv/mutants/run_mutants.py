@@ -88,6 +88,9 @@ def run(command, cwd, log, timeout, env=None):
     """Exit code of a command written to the log, or None after a wall-clock time-out."""
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    # One thread a step, so that the steps keep to their share of the processors
+    environment.update({name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS",
+                                                "MKL_NUM_THREADS", "NUMBA_NUM_THREADS")})
     environment.update(env or {})
     with open(log, "a") as out:
         out.write(f"$ {' '.join(command)}\n")
