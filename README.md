@@ -82,7 +82,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
 | Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,871 of 1,977) and 98.8% of branches (1,153 of 1,167) merged over the unit benches and both builds; 45 of 46 cover points hit, the other listed as a known gap | `make coverage` |
 | Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded). In the last CI run 12 of 14 passed: `window_departure.first_arrival` and `window_departure.latency_64` ran out of their 900 s while the proofs ran at a lower priority beside the builds. At the normal priority beside the same builds they passed in 232 s and 139 s, and CI runs them so again; a whole CI run with that change has not been made. The decode core's three invariants are not proved as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). m34 left the table with the dead branch of the RS decoder it changed, and m35, drawn in its place, is killed. In the last CI run (2,400 s) the table ran at a lower priority and the m30 proof failed: its first strategy ran out of its 600 s on one partition and the fallback engine stopped with an internal error. CI runs the table at the normal priority again, as in the run before, where m30 was proved; a whole CI run with that change has not been made | `make mutants` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). The last run, of all rows but m19, m29 and m33, gave those results for its 27 rows, m33 was killed by `tx_multiframe` in a run of its own, and m19 and m29 were killed in the CI run before. m34 left the table with the dead branch of the RS decoder it changed, and m35, drawn in its place, is killed. Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, and the copies share one compiler cache. The m20 proof now takes 210 s of processor time and the m30 proof 152 s, from 22 and 13 minutes. Without m19, m29 and m33, the other 27 rows took 2,021 s of processor time with two jobs (25 minutes); m33 adds about 680 s for two runs of `tx_multiframe`, and m19 and m29 the core bench's builds, which were not measured (`dv/mutants/README.rst`) | `make mutants` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | met with +41 ps, total 0, no failing endpoint, on the RTL of this release with the line-stop protection: 2,833,740 cells, 418,432 registers, 472,235 µm² for the full build; the worst paths are the sequencer's group budget in the scheduler. Before the window memory's flip-combining change it missed by 18 ps at 28 `gather_mask` endpoints of one flip-combining unit | `make synth` |
