@@ -28,6 +28,10 @@ lint-lite:
 	$(VERILATOR_LINT) +define+DSN_LITE -f $(RTL_LITE_F)
 	$(SLANG_LINT) -D DSN_LITE -f $(RTL_LITE_F)
 
+# Sub-makes join the job pool of a parallel make (make -jN), so that builds and test runs
+# share its slots, and take -jN of their own otherwise
+pool_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1))
+
 include tools/flow.mk
 include dv/cover/cover.mk
 include dv/model/model.mk
@@ -42,26 +46,25 @@ include dv/mutants/mutants.mk
 TEST_TARGETS := test-model test-bch test-rs test-core test-top test-xstart
 
 # Each suite runs even when an earlier one fails, and the last line sums them.
-# TEST_PARALLEL=1 starts every suite at once and prints their logs in order at the end.
-# The file that they all depend on is made first, so that no two suites write it.
-# The top-level suite takes longest, so the others run TEST_UNIT_NICE lower beside it.
-TEST_PARALLEL  ?= 0
-TEST_UNIT_NICE ?= 0
+# TEST_PARALLEL=1 runs the suites in one job pool (make -jN, or JOBS slots), each with its
+# own log, and prints the logs in order at the end. The pool starts the suites longest
+# first, and their builds and test runs take its slots as they come free. The file that
+# they all depend on is made first, so that no two suites write it.
+TEST_PARALLEL ?= 0
+TEST_FIRST       := test-top test-xstart test-core
+TEST_START_ORDER := $(foreach suite,$(TEST_FIRST),$(filter $(suite),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 test:
 	@mkdir -p $(BUILD)/logs
 	@status=0; \
 	if [ "$(TEST_PARALLEL)" = 1 ]; then \
 	  $(MAKE) --no-print-directory $(BUILD)/cover/assertions.vlt > /dev/null || exit 1; \
-	  for suite in $(TEST_TARGETS); do \
-	    priority=$(TEST_UNIT_NICE); [ $$suite = test-top ] && priority=0; \
-	    { nice -n $$priority $(MAKE) --no-print-directory $$suite > $(BUILD)/logs/$$suite.log 2>&1; \
-	      echo $$? > $(BUILD)/logs/$$suite.status; } & \
-	  done; \
-	  wait; \
+	  rm -f $(BUILD)/logs/*.status; \
+	  $(MAKE) --no-print-directory -k $(call pool_jobs,$(JOBS)) \
+	    $(patsubst %,$(BUILD)/logs/%.status,$(TEST_START_ORDER)); \
 	  for suite in $(TEST_TARGETS); do \
 	    cat $(BUILD)/logs/$$suite.log; \
-	    [ "$$(cat $(BUILD)/logs/$$suite.status)" = 0 ] || status=1; \
+	    [ "$$(cat $(BUILD)/logs/$$suite.status 2>/dev/null)" = 0 ] || status=1; \
 	  done; \
 	else \
 	  for suite in $(TEST_TARGETS); do \
@@ -71,6 +74,14 @@ test:
 	fi; \
 	$(PYTHON) dv/scripts/summarize.py $(BUILD)/logs $(TEST_TARGETS) || status=1; \
 	exit $$status
+
+# One suite of the pool, with its log and exit status
+$(BUILD)/logs/%.status: FORCE
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/logs/$*.log 2>&1; status=$$?; \
+	echo "$* took $$(( $$(date +%s) - start )) s" >> $(BUILD)/logs/$*.log; echo $$status > $@
+
+.PHONY: FORCE
+FORCE:
 
 # Line, branch and cover-point coverage of the CI runs, unit and top level. The benches
 # are built with coverage, so the data that make test left are merged as they are, and
@@ -89,7 +100,7 @@ coverage:
 	@start=$$(date +%s); \
 	for bin in $(COVERAGE_BINS); do $(MAKE) --no-print-directory $$bin || exit 1; done; \
 	echo "builds took $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j2 $(COVERAGE_DATA); status=$$?; \
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(call pool_jobs,2) $(COVERAGE_DATA); status=$$?; \
 	echo "runs took $$(( $$(date +%s) - start )) s"; exit $$status
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
 	@$(call coverage_merge,units,$(BCH_BUILD_DIR)/coverage/*.dat $(RS_COVERAGE_DATA) $(CORE_BUILD_DIR)/coverage/*.dat)

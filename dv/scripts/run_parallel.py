@@ -2,10 +2,12 @@
 """Run the CI set of a top-level testbench binary as one process per test, several at once."""
 
 import argparse
-import concurrent.futures
+import os
 import re
+import select
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed$", re.M)
@@ -19,16 +21,67 @@ def ci_tests(binary):
             if len(fields) == 2 and fields[1] == "ci"]
 
 
-def run_one(binary, arguments, name, folder):
-    log = folder / f"{name}.log"
-    with open(log, "w") as out:
-        code = subprocess.run([binary] + arguments + [name], stdout=out, stderr=subprocess.STDOUT).returncode
-    return name, code, log.read_text()
+class Slots:
+    """Job slots: the one that make gave this process, and more taken from make's jobserver
+    while other jobs leave them free. Without a jobserver, a fixed number."""
+
+    def __init__(self, limit):
+        self.limit = max(1, limit)
+        self.held = []
+        self.own_free = True
+        self.reader = self.writer = None
+        auth = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not auth:
+            return
+        try:
+            if auth.group(1).startswith("fifo:"):
+                path = auth.group(1)[5:]
+                self.reader = os.open(path, os.O_RDONLY | os.O_NONBLOCK)
+                self.writer = os.open(path, os.O_WRONLY)
+            else:
+                self.reader, self.writer = (int(fd) for fd in auth.group(1).split(","))
+                os.fstat(self.reader)
+                os.fstat(self.writer)
+        except (OSError, ValueError):
+            # make did not pass its jobserver to this recipe, so only its own slot is ours
+            self.reader = self.writer = None
+            self.limit = 1
+
+    def take(self, running):
+        if running >= self.limit:
+            return None
+        if self.own_free:
+            self.own_free = False
+            return "own"
+        if self.reader is None:
+            return "fixed"
+        # The pipe of an older make is shared, so it stays blocking and is polled first
+        if not select.select([self.reader], [], [], 0)[0]:
+            return None
+        try:
+            token = os.read(self.reader, 1)
+        except BlockingIOError:
+            return None
+        if not token:
+            return None
+        self.held.append(token)
+        return token
+
+    def give(self, slot):
+        if slot == "own":
+            self.own_free = True
+        elif isinstance(slot, bytes):
+            self.held.remove(slot)
+            os.write(self.writer, slot)
+
+    def close(self):
+        for token in list(self.held):
+            self.give(token)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=2, help="tests run at once")
+    parser.add_argument("--jobs", type=int, default=2, help="tests run at once, at most")
     parser.add_argument("--logs", required=True, help="folder for the log of each test")
     parser.add_argument("--first", default="", help="tests to start first, the longest ones")
     parser.add_argument("binary")
@@ -50,24 +103,45 @@ def main():
     has_known = False
     unclosed = []
     status = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, args.binary, args.arguments, name, folder) for name in names]
-        for future in concurrent.futures.as_completed(futures):
-            name, code, text = future.result()
-            closing = CLOSING.findall(text)
-            body = KNOWN.sub("", SKIPPED.sub("", CLOSING.sub("", text))).rstrip("\n")
-            print(body, flush=True)
-            status |= code != 0
-            # A run that stops before its closing line decides nothing, as in a single run
-            if len(closing) != 1:
-                unclosed.append(name)
-                continue
-            passed += int(closing[0][0])
-            failed += int(closing[0][1])
-            for count in KNOWN.findall(text):
-                has_known = True
-                known += int(count)
-            skipped += sum(int(count) for count in SKIPPED.findall(text))
+    slots = Slots(args.jobs)
+    pending = list(names)
+    running = {}
+    try:
+        while pending or running:
+            # Collect what ended, then start what the free slots allow
+            for process in [process for process in running if process.poll() is not None]:
+                name, slot, out = running.pop(process)
+                out.close()
+                slots.give(slot)
+                text = (folder / f"{name}.log").read_text(errors="replace")
+                closing = CLOSING.findall(text)
+                body = KNOWN.sub("", SKIPPED.sub("", CLOSING.sub("", text))).rstrip("\n")
+                print(body, flush=True)
+                status |= process.returncode != 0
+                # A run that stops before its closing line decides nothing, as in a single run
+                if len(closing) != 1:
+                    unclosed.append(name)
+                    continue
+                passed += int(closing[0][0])
+                failed += int(closing[0][1])
+                for count in KNOWN.findall(text):
+                    has_known = True
+                    known += int(count)
+                skipped += sum(int(count) for count in SKIPPED.findall(text))
+            while pending:
+                slot = slots.take(len(running))
+                if slot is None:
+                    break
+                name = pending.pop(0)
+                out = open(folder / f"{name}.log", "w")
+                process = subprocess.Popen([args.binary] + args.arguments + [name], stdout=out,
+                                           stderr=subprocess.STDOUT)
+                running[process] = (name, slot, out)
+            time.sleep(0.5)
+    finally:
+        for process in running:
+            process.kill()
+        slots.close()
 
     for name in unclosed:
         print(f"{name} ended without its closing line, see {folder / name}.log")

@@ -43,10 +43,6 @@ TB_COVER_DEPS := $(COVER_SV) $(COVER_VLT)
 TB_COVERAGE_RUN = --coverage-dir $(abspath $(1))/coverage
 endif
 
-# Compile jobs of the lite build. Both builds compile at once in make test, so CI gives
-# the lite build fewer jobs to keep the compilers within the machine's memory.
-TB_LITE_JOBS ?= $(JOBS)
-
 TB_KNOWN     := $(TB_DIR)/known_issues.txt
 TB_RUN_FLAGS := --seed $(TB_SEED) --known $(TB_KNOWN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
@@ -77,10 +73,10 @@ $(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES) $(TB_VLT) $(T
 		$(TB_VLT) -f $(RTL_LITE_F) $(TB_COVER_SV) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
 $(TB_BIN): $(TB_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk -j$(JOBS) $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(call pool_jobs,$(JOBS)) $(TB_MAKE_FLAGS) Vdsn_fec
 
 $(TB_LITE_BIN): $(TB_LITE_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk -j$(TB_LITE_JOBS) $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk $(call pool_jobs,$(JOBS)) $(TB_MAKE_FLAGS) Vdsn_fec
 
 # Checks of the checkers against the model, no design needed
 $(TB_SELFTEST): $(TB_DIR)/tb_selftest.cpp $(TB_CHECK_CPP) $(TB_MODEL_CPP) $(wildcard $(TB_DIR)/*.h) dv/model/dsn_model.h
@@ -94,9 +90,10 @@ tb-selftest: $(TB_SELFTEST)
 tb_timed = start=$$(date +%s); $(2); status=$$?; \
 	echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
 
-# TB_RUN_JOBS above 1 runs the CI set as one process per test, that many at once, the
-# longest first. Each test seeds its own bench from its name, so the results are the same.
-# TB_LITE_RUN_JOBS sets the number for the lite build, whose set takes less than half as long.
+# TB_RUN_JOBS above 1 runs the CI set as one process per test, at most that many at once,
+# the longest first. In a job pool (make -jN) a test starts only on a free slot of the pool.
+# Each test seeds its own bench from its name, so the results are the same.
+# TB_LITE_RUN_JOBS sets the number for the lite build.
 TB_RUN_JOBS      ?= 1
 TB_LITE_RUN_JOBS ?= $(TB_RUN_JOBS)
 TB_RUN_FIRST := post_fec_4.5e-3 mode_switch_start mode_switch_middle mode_switch_last tx_mode_positions \
@@ -126,34 +123,19 @@ TB_SUM = /^[0-9]+ known issues failed as listed$$/ { known += $$1 } \
 	      print known + 0 " known issues failed as listed"; \
 	      print "top: " passed + 0 " passed, " failed + (closed != 2) " failed"; exit closed != 2 }
 
-# Both builds at once, and each run as soon as its own build is done. The full build is
-# verilated longest and its tests take longest, so the lite build and its runs take
-# TB_LITE_NICE to leave the processors to it.
-TB_LITE_NICE ?= 0
-
+# Both builds at once, and each run as soon as its own build is done. In a job pool
+# (make -jN) the builds' compile jobs and the runs' tests share its slots.
 tb-ci-full:
 	@$(call tb_timed,full build,$(MAKE) --no-print-directory $(TB_BIN))
 	@$(MAKE) --no-print-directory test-top-full
 
 tb-ci-lite:
-	@$(call tb_timed,lite build,nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory $(TB_LITE_BIN))
-	@nice -n $(TB_LITE_NICE) $(MAKE) --no-print-directory test-top-lite
-
-# TB_BUILDS_AT_ONCE=0 builds one after the other, then runs both side by side, which
-# keeps the compilers' peak memory to one build.
-TB_BUILDS_AT_ONCE ?= 1
+	@$(call tb_timed,lite build,$(MAKE) --no-print-directory $(TB_LITE_BIN))
+	@$(MAKE) --no-print-directory test-top-lite
 
 test-top: tb-selftest $(TB_COVER_DEPS)
 	@rm -f $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log; start=$$(date +%s); \
-	if [ "$(TB_BUILDS_AT_ONCE)" = 1 ]; then \
-	  $(MAKE) --no-print-directory -k -j2 -Otarget tb-ci-full tb-ci-lite; status=$$?; \
-	else \
-	  built=$$(date +%s); $(MAKE) --no-print-directory $(TB_BIN); \
-	  echo "full build took $$(( $$(date +%s) - built )) s"; \
-	  built=$$(date +%s); $(MAKE) --no-print-directory $(TB_LITE_BIN); \
-	  echo "lite build took $$(( $$(date +%s) - built )) s"; \
-	  $(MAKE) --no-print-directory -k -j2 -Otarget test-top-full test-top-lite; status=$$?; \
-	fi; \
+	$(MAKE) --no-print-directory -k $(call pool_jobs,2) -Otarget tb-ci-full tb-ci-lite; status=$$?; \
 	echo "builds and runs took $$(( $$(date +%s) - start )) s"; \
 	awk '$(TB_SUM)' $(TB_BUILD)/ci.log $(TB_LITE_BUILD)/ci.log || status=1; exit $$status
 

@@ -20,10 +20,10 @@ BCH_TB_CPP := \
 
 BCH_TB_DEPS := $(BCH_TB_CPP) $(BCH_UNIT_DIR)/bch_reference.h $(BCH_UNIT_DIR)/unit.mk
 
-BCH_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert \
+BCH_VERILATOR_FLAGS := --cc --exe --assert \
 	--x-assign unique --x-initial unique \
-	-CFLAGS -O2 -CFLAGS -I$(abspath $(BCH_UNIT_DIR)) \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" $(COVER_FLAGS)
+	-CFLAGS -O2 -CFLAGS -I$(abspath $(BCH_UNIT_DIR)) $(COVER_FLAGS)
+BCH_MAKE_FLAGS := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 BCH_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(BCH_SEED) +seed=$(BCH_SEED)
 
@@ -40,12 +40,14 @@ $(BCH_FULL_BIN): $(BCH_RTL) $(BCH_TB_DEPS) $(COVER_VLT)
 	mkdir -p $(BCH_BUILD_DIR)/full
 	$(BCH_VERILATOR) $(BCH_VERILATOR_FLAGS) --Mdir $(BCH_BUILD_DIR)/full \
 		--top-module dsn_bch_decoder $(BCH_RTL) $(abspath $(BCH_TB_CPP))
+	$(MAKE) -C $(BCH_BUILD_DIR)/full -f Vdsn_bch_decoder.mk $(call pool_jobs,$(JOBS)) $(BCH_MAKE_FLAGS)
 
 $(BCH_FORMAL_BIN): $(BCH_RTL) $(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(BCH_TB_DEPS) $(COVER_VLT)
 	mkdir -p $(BCH_BUILD_DIR)/formal
 	$(BCH_VERILATOR) $(BCH_VERILATOR_FLAGS) -CFLAGS -DBCH_FORMAL --Mdir $(BCH_BUILD_DIR)/formal \
 		--top-module dsn_bch_decoder_formal_tb $(BCH_RTL) \
 		$(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(abspath $(BCH_TB_CPP))
+	$(MAKE) -C $(BCH_BUILD_DIR)/formal -f Vdsn_bch_decoder_formal_tb.mk $(call pool_jobs,$(JOBS)) $(BCH_MAKE_FLAGS)
 
 test-bch: bch-tables-check $(BCH_FULL_BIN) $(BCH_FORMAL_BIN)
 	mkdir -p $(BCH_BUILD_DIR)/coverage

@@ -37,12 +37,12 @@ CORE_TB_DEPS := $(CORE_TB_CPP) $(CORE_UNIT_DIR)/core_store_access.h dv/model/dsn
 
 # The bench runs for a few minutes, while gcc at -O2 took over 20 minutes of a CI run on
 # the generated code, so that code is compiled at -O1 and its start-up part at -O0.
-CORE_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert $(COVER_FLAGS) \
+CORE_VERILATOR_FLAGS := --cc --exe --assert $(COVER_FLAGS) \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -std=c++17 \
-	-CFLAGS -I$(abspath $(CORE_UNIT_DIR)) -CFLAGS -I$(abspath dv/model) \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-CFLAGS -I$(abspath $(CORE_UNIT_DIR)) -CFLAGS -I$(abspath dv/model)
+CORE_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 CORE_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+5
 
@@ -56,6 +56,7 @@ $(CORE_BIN): $(CORE_RTL) $(CORE_TB_DEPS) $(CORE_COVER_SV) $(COVER_VLT)
 	mkdir -p $(CORE_BUILD_DIR)
 	$(CORE_VERILATOR) $(CORE_VERILATOR_FLAGS) --Mdir $(CORE_BUILD_DIR) \
 		--top-module dsn_sc_decode_core $(CORE_RTL) $(CORE_COVER_SV) $(abspath $(CORE_TB_CPP))
+	$(MAKE) -C $(CORE_BUILD_DIR) -f Vdsn_sc_decode_core.mk $(call pool_jobs,$(JOBS)) $(CORE_MAKE_FLAGS)
 
 # One coverage file a case, and a stamp once the run has closed
 core_run = rm -rf $(CORE_BUILD_DIR)/coverage; mkdir -p $(CORE_BUILD_DIR)/coverage; \

@@ -49,6 +49,7 @@ $(RS_VECTORS): dv/unit/rs/gen_rs_vectors.py
 # Loops stay rolled because the unrolled constant multipliers take minutes to compile
 $(RS_BIN): $(RS_RTL) $(RS_TB) $(RS_HARNESS) $(COVER_VLT)
 	mkdir -p $(RS_BUILD_DIR)
-	$(VERILATOR) --cc --exe --build -j 1 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 		$(COVER_FLAGS) -Wno-fatal --unroll-count 4 --unroll-stmts 100 --top-module rs_unit_top -Mdir $(RS_BUILD_DIR)/obj \
-		-MAKEFLAGS "$(RS_OPT)" $(RS_RTL) $(RS_TB) $(abspath $(RS_HARNESS))
+		$(RS_RTL) $(RS_TB) $(abspath $(RS_HARNESS))
+	$(MAKE) -C $(RS_BUILD_DIR)/obj -f Vrs_unit_top.mk $(call pool_jobs,$(JOBS)) $(RS_OPT)
