@@ -32,6 +32,16 @@ lint-lite:
 # share its slots, and take -jN of their own otherwise
 pool_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1))
 
+# Compiler cache in the build folder, shared by the builds of the tree, so that a build
+# made again compiles only the files that changed. Paths are taken relative to the tree.
+# A cache named in the environment is kept.
+OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+CACHE_MAKE_FLAGS := $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 include tools/flow.mk
 include dv/cover/cover.mk
 include dv/model/model.mk

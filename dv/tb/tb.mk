@@ -73,10 +73,10 @@ $(TB_LITE_BUILD)/Vdsn_fec.mk: $(RTL_LITE_F) $(TB_RTL_LITE_SOURCES) $(TB_VLT) $(T
 		$(TB_VLT) -f $(RTL_LITE_F) $(TB_COVER_SV) $(abspath $(TB_CPP) $(TB_MODEL_CPP))
 
 $(TB_BIN): $(TB_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(call pool_jobs,$(JOBS)) $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_BUILD) -f Vdsn_fec.mk $(call pool_jobs,$(JOBS)) $(TB_MAKE_FLAGS) $(CACHE_MAKE_FLAGS) Vdsn_fec
 
 $(TB_LITE_BIN): $(TB_LITE_BUILD)/Vdsn_fec.mk $(TB_DEPS)
-	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk $(call pool_jobs,$(JOBS)) $(TB_MAKE_FLAGS) Vdsn_fec
+	$(MAKE) -C $(TB_LITE_BUILD) -f Vdsn_fec.mk $(call pool_jobs,$(JOBS)) $(TB_MAKE_FLAGS) $(CACHE_MAKE_FLAGS) Vdsn_fec
 
 # Checks of the checkers against the model, no design needed
 $(TB_SELFTEST): $(TB_DIR)/tb_selftest.cpp $(TB_CHECK_CPP) $(TB_MODEL_CPP) $(wildcard $(TB_DIR)/*.h) dv/model/dsn_model.h

@@ -40,14 +40,15 @@ $(BCH_FULL_BIN): $(BCH_RTL) $(BCH_TB_DEPS) $(COVER_VLT)
 	mkdir -p $(BCH_BUILD_DIR)/full
 	$(BCH_VERILATOR) $(BCH_VERILATOR_FLAGS) --Mdir $(BCH_BUILD_DIR)/full \
 		--top-module dsn_bch_decoder $(BCH_RTL) $(abspath $(BCH_TB_CPP))
-	$(MAKE) -C $(BCH_BUILD_DIR)/full -f Vdsn_bch_decoder.mk $(call pool_jobs,$(JOBS)) $(BCH_MAKE_FLAGS)
+	$(MAKE) -C $(BCH_BUILD_DIR)/full -f Vdsn_bch_decoder.mk $(call pool_jobs,$(JOBS)) $(BCH_MAKE_FLAGS) $(CACHE_MAKE_FLAGS)
 
 $(BCH_FORMAL_BIN): $(BCH_RTL) $(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(BCH_TB_DEPS) $(COVER_VLT)
 	mkdir -p $(BCH_BUILD_DIR)/formal
 	$(BCH_VERILATOR) $(BCH_VERILATOR_FLAGS) -CFLAGS -DBCH_FORMAL --Mdir $(BCH_BUILD_DIR)/formal \
 		--top-module dsn_bch_decoder_formal_tb $(BCH_RTL) \
 		$(BCH_UNIT_DIR)/dsn_bch_decoder_formal_tb.sv $(abspath $(BCH_TB_CPP))
-	$(MAKE) -C $(BCH_BUILD_DIR)/formal -f Vdsn_bch_decoder_formal_tb.mk $(call pool_jobs,$(JOBS)) $(BCH_MAKE_FLAGS)
+	$(MAKE) -C $(BCH_BUILD_DIR)/formal -f Vdsn_bch_decoder_formal_tb.mk $(call pool_jobs,$(JOBS)) $(BCH_MAKE_FLAGS) \
+		$(CACHE_MAKE_FLAGS)
 
 test-bch: bch-tables-check $(BCH_FULL_BIN) $(BCH_FORMAL_BIN)
 	mkdir -p $(BCH_BUILD_DIR)/coverage

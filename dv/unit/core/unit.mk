@@ -56,7 +56,7 @@ $(CORE_BIN): $(CORE_RTL) $(CORE_TB_DEPS) $(CORE_COVER_SV) $(COVER_VLT)
 	mkdir -p $(CORE_BUILD_DIR)
 	$(CORE_VERILATOR) $(CORE_VERILATOR_FLAGS) --Mdir $(CORE_BUILD_DIR) \
 		--top-module dsn_sc_decode_core $(CORE_RTL) $(CORE_COVER_SV) $(abspath $(CORE_TB_CPP))
-	$(MAKE) -C $(CORE_BUILD_DIR) -f Vdsn_sc_decode_core.mk $(call pool_jobs,$(JOBS)) $(CORE_MAKE_FLAGS)
+	$(MAKE) -C $(CORE_BUILD_DIR) -f Vdsn_sc_decode_core.mk $(call pool_jobs,$(JOBS)) $(CORE_MAKE_FLAGS) $(CACHE_MAKE_FLAGS)
 
 # One coverage file a case, and a stamp once the run has closed
 core_run = rm -rf $(CORE_BUILD_DIR)/coverage; mkdir -p $(CORE_BUILD_DIR)/coverage; \

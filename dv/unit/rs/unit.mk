@@ -52,4 +52,4 @@ $(RS_BIN): $(RS_RTL) $(RS_TB) $(RS_HARNESS) $(COVER_VLT)
 	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 		$(COVER_FLAGS) -Wno-fatal --unroll-count 4 --unroll-stmts 100 --top-module rs_unit_top -Mdir $(RS_BUILD_DIR)/obj \
 		$(RS_RTL) $(RS_TB) $(abspath $(RS_HARNESS))
-	$(MAKE) -C $(RS_BUILD_DIR)/obj -f Vrs_unit_top.mk $(call pool_jobs,$(JOBS)) $(RS_OPT)
+	$(MAKE) -C $(RS_BUILD_DIR)/obj -f Vrs_unit_top.mk $(call pool_jobs,$(JOBS)) $(RS_OPT) $(CACHE_MAKE_FLAGS)
