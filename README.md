@@ -111,7 +111,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top meets 320 MHz with +41 ps (`make synth`). The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, the scheduler misses by 211 ps on paths from its input port `resp_i` into the router, and the store by 304 ps on a path inside its arriving-set queue (`make synth-unit-dsn_syndrome_store` before this release's changes), so neither can be laid out alone yet. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). `dsn_window_memory` was laid out again on its changed RTL and stopped in global routing for lack of time, so it has no detailed routing, DRC figure or equivalence proof. The syndrome store and the scheduler are not laid out. Alone, each misses its input budget, and neither has a reduced size that both builds and meets timing (`doc/implementation.rst`, Reduced sizes), so `make pnr-units`, which lists both, fails. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | The aim is about half an hour. The last `.ci/run` before the changes below passed in 3,855 s on eight cores and used about 20,900 s of processor time: the tests about 12,070 s, the mutant table 7,413 s, the proofs 1,125 s, lint and elaboration 291 s. (Its test step was listed at 20,611 s, because the time of that step also took in the proofs and the mutant table, which ended during it. `.ci/run` now times each step in a subshell of its own.) At that cost no order of the steps ends a run on two cores in under about 175 minutes. Nearly all of the tests' time is the Verilated design: in a profile of `loop_ber4.5e-3_full` on the full bench, 98.8% of the samples fell in the model, about 30% of them in the flip router's combinational block (`dsn_sched_route`, its per-bit `upd_select` loops), and 1.3% in the testbench and the reference model, so the testbench C++ was left as it was. The top-level benches are now verilated with their modules kept apart (`-fno-inline`), which took the full bench (`make build/tb/Vdsn_fec`) from 2,993 s to about 2,060 s of processor time (221 s to verilate, 1,836 s to compile, each compile job under 0.4 GB) and ran `latency_full`, `loop_ber4.5e-3_full` and `tx_multiframe` in 25, 71 and 198 s of processor time instead of 32, 77 and 250 s, each run alone with the options of `make test-top-full`. Verilator 5.052 stops with an internal error in hierarchical mode on the type parameters of `dsn_bch_decoder`, and loop-unrolling limits cut the build to 546 s but ran `loop_ber4.5e-3_full` 1.8 times as long, so neither is used. `make test` runs all suites in one job pool of CI_JOBS slots, the builds compile through ccache, and on fewer than six cores the proofs run first and the mutant table after them. The decode-core suite took 1,369 s (945 s of it the build) and the model and RS suites 279 s together (`make test-core`, `make test TEST_PARALLEL=1` with those two). A `.ci/run` with CI_JOBS=2 under `taskset -c 0,1`, on the shared machine with a load of 12 to 25 from other work, passed the proofs (14 of 14, 2,009 s wall, 1,233 s of processor time) and lint and elaboration (2,257 s wall, about 320 s), but did not reach the end of the mutant table or of the tests in the time there was, so no whole two-core figure has been measured. Projected from these figures, the tests still need about 10,000 s of processor time and a run about 19,000 s, which is about 40 minutes on eight cores and over two and a half hours on two. Most of what remains is the mutant table and the simulation of the flip router. Forming `upd_select` as an AND-OR over whole updates instead of bit by bit, the same logic, is proposed to cut the latter; it has not been made or measured. |
+| CI time | The aim is about half an hour. The last `.ci/run` before the changes below passed in 3,855 s on eight cores and used about 20,900 s of processor time: the tests about 12,070 s, the mutant table 7,413 s, the proofs 1,125 s, lint and elaboration 291 s. (Its test step was listed at 20,611 s, because the time of that step also took in the proofs and the mutant table, which ended during it. `.ci/run` now times each step in a subshell of its own.) At that cost no order of the steps ends a run on two cores in under about 175 minutes. Nearly all of the tests' time is the Verilated design: in a profile of `loop_ber4.5e-3_full` on the full bench, 98.8% of the samples fell in the model, about 30% of them in the flip router's combinational block (`dsn_sched_route`, its per-bit `upd_select` loops), and 1.3% in the testbench and the reference model, so the testbench C++ was left as it was. The top-level benches are now verilated with their modules kept apart (`-fno-inline`), which took the full bench (`make build/tb/Vdsn_fec`) from 2,993 s to about 2,060 s of processor time (221 s to verilate, 1,836 s to compile, each compile job under 0.4 GB) and ran `latency_full`, `loop_ber4.5e-3_full` and `tx_multiframe` in 25, 71 and 198 s of processor time instead of 32, 77 and 250 s, each run alone with the options of `make test-top-full`. Verilator 5.052 stops with an internal error in hierarchical mode on the type parameters of `dsn_bch_decoder`, and loop-unrolling limits cut the build to 546 s but ran `loop_ber4.5e-3_full` 1.8 times as long, so neither is used. `make test` runs all suites in one job pool of CI_JOBS slots, the builds compile through ccache, and on fewer than six cores the proofs run first and the mutant table after them. The decode-core suite took 1,369 s (945 s of it the build) and the model and RS suites 279 s together (`make test-core`, `make test TEST_PARALLEL=1` with those two). A `.ci/run` with CI_JOBS=2 under `taskset -c 0,1`, on the shared machine with a load of 12 to 25 from other work, passed the proofs (14 of 14, 2,009 s wall, 1,233 s of processor time), lint and elaboration (2,257 s wall, about 320 s) and the from-X runs of `make test` (521 s of their 900 s limit, at the lower priority beside the proofs), but did not reach the end of the mutant table or of the tests in the time there was, so no whole two-core figure has been measured. Projected from these figures, the tests still need about 10,000 s of processor time and a run about 19,000 s, which is about 40 minutes on eight cores and over two and a half hours on two. Most of what remains is the mutant table and the simulation of the flip router. Forming `upd_select` as an AND-OR over whole updates instead of bit by bit, the same logic, is proposed to cut the latter; it has not been made or measured. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
