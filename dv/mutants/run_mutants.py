@@ -158,8 +158,14 @@ def prove(row, timeout):
     copy_tree(copy)
     if not shutil.which("eqy") or not (copy / proof).exists() or isinstance(apply(copy, row), str):
         return False, "proof not run: no eqy, no proof file or no line"
-    code = run(["eqy", "-f", "-j", "1", str(proof), "-d", "build/eqy"], copy, log, timeout)
-    passed = code == 0 and "DONE (PASS, rc=0)" in log.read_text()
+    # ABC's PDR stops now and then on an internal assertion. A proof whose engine ended
+    # in an error, with no partition disproved, is run once more; two errors fail it.
+    for _ in range(2):
+        code = run(["eqy", "-f", "-j", "1", str(proof), "-d", "build/eqy"], copy, log, timeout)
+        text = log.read_text().split("$ eqy")[-1]
+        passed = code == 0 and "DONE (PASS, rc=0)" in text
+        if passed or code is None or "encountered an error" not in text or "not equivalent" in text:
+            break
     shutil.rmtree(copy, ignore_errors=True)
     return passed, f"proof {'passed' if passed else 'failed'} in {time.time() - started:.0f} s"
 
