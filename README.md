@@ -84,10 +84,10 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,871 of 1,977) and 98.8% of branches (1,153 of 1,167) merged over the unit benches and both builds; 45 of 46 cover points hit, the other listed as a known gap | `make coverage` |
-| Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded). In the last CI run 12 of 14 passed: `window_departure.first_arrival` and `window_departure.latency_64` ran out of their 900 s while the proofs ran at a lower priority beside the builds. At the normal priority beside the same builds they passed in 232 s and 139 s, and CI runs them so again; a whole CI run with that change has not been made. The decode core's three invariants are not proved as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). The last run, of all rows but m19, m29 and m33, gave those results for its 27 rows, m33 was killed by `tx_multiframe` in a run of its own, and m19 and m29 were killed in the CI run before. m34 left the table with the dead branch of the RS decoder it changed, and m35, drawn in its place, is killed. Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, and the copies share one compiler cache. The m20 proof now takes 210 s of processor time and the m30 proof 152 s, from 22 and 13 minutes. Without m19, m29 and m33, the other 27 rows took 2,021 s of processor time with two jobs (25 minutes); m33 adds about 680 s for two runs of `tx_multiframe`, and m19 and m29 the core bench's builds, which were not measured (`dv/mutants/README.rst`) | `make mutants` |
-| CI time | about half an hour | before the changes to the job pool and the benches' Verilator options, 3,855 s on eight cores with about 20,900 s of processor time. After them, on two cores (CI_JOBS=2, `taskset -c 0,1`) of the shared machine, the proofs passed in 2,009 s and lint and elaboration in 2,257 s, and the run did not end in the time there was (known issue) | `.ci/run` |
+| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,870 of 1,977) and 98.7% of branches (1,152 of 1,167) merged over the unit benches and both builds in the CI run of this release; 45 of 46 cover points hit, the other listed as a known gap | `make coverage` |
+| Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), all 14 passed in the CI run of this release (1,220 s wall, 1,213 s of processor time). The decode core's three invariants are not proved as a whole (known issue) | `make formal` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, and the copies share one compiler cache. In the CI run of this release (1,944 s wall, 4,616 s of processor time, three rows at a time) 26 rows were killed, m20 proved and m28 and m32 waived, but the m30 proof stopped when ABC's PDR hit an internal assertion; run again on the same tree it passed in 183 s. A proof whose engine stops on an error is now run once more (`dv/mutants/README.rst`) | `make mutants` |
+| CI time | about half an hour, and well under two hours on two cores | 2,823 s (47 minutes) for a `.ci/run` of this release on a clean clone on eight cores, using 17,993 s of processor time: lint and elaboration 233 s wall (301 s), proofs 1,220 s (1,213 s), mutant table 1,944 s (4,616 s), tests 2,583 s (11,858 s), coverage 6 s. On two cores that processor time alone takes at least 9,000 s, which misses the two-hour limit (known issue). A whole two-core run was started on the shared machine and stopped unfinished | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | met with +41 ps, total 0, no failing endpoint, on the RTL of this release with the line-stop protection: 2,833,740 cells, 418,432 registers, 472,235 µm² for the full build; the worst paths are the sequencer's group budget in the scheduler. Before the window memory's flip-combining change it missed by 18 ps at 28 `gather_mask` endpoints of one flip-combining unit. Alone with their border budgets from the whole top, the scheduler meets with +94 ps and the store misses by 158 ps on `upd_i` (known issue) | `make synth`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
@@ -111,7 +111,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top meets 320 MHz with +41 ps (`make synth`), assembled from unit netlists made with the common port budgets; it has not been assembled again from the netlists made with this release's border budgets. The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +94 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 158 ps on paths from `upd_i` into its near queue (`make synth-unit-dsn_syndrome_store`), through nets of up to 71 loads that synthesis leaves for layout to buffer. Its layout estimate meets with +25 ps and it has +515 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | The aim is about half an hour. The last `.ci/run` before the changes below passed in 3,855 s on eight cores and used about 20,900 s of processor time: the tests about 12,070 s, the mutant table 7,413 s, the proofs 1,125 s, lint and elaboration 291 s. (Its test step was listed at 20,611 s, because the time of that step also took in the proofs and the mutant table, which ended during it. `.ci/run` now times each step in a subshell of its own.) At that cost no order of the steps ends a run on two cores in under about 175 minutes. Nearly all of the tests' time is the Verilated design: in a profile of `loop_ber4.5e-3_full` on the full bench, 98.8% of the samples fell in the model, about 30% of them in the flip router's combinational block (`dsn_sched_route`, its per-bit `upd_select` loops), and 1.3% in the testbench and the reference model, so the testbench C++ was left as it was. The top-level benches are now verilated with their modules kept apart (`-fno-inline`), which took the full bench (`make build/tb/Vdsn_fec`) from 2,993 s to about 2,060 s of processor time (221 s to verilate, 1,836 s to compile, each compile job under 0.4 GB) and ran `latency_full`, `loop_ber4.5e-3_full` and `tx_multiframe` in 25, 71 and 198 s of processor time instead of 32, 77 and 250 s, each run alone with the options of `make test-top-full`. Verilator 5.052 stops with an internal error in hierarchical mode on the type parameters of `dsn_bch_decoder`, and loop-unrolling limits cut the build to 546 s but ran `loop_ber4.5e-3_full` 1.8 times as long, so neither is used. `make test` runs all suites in one job pool of CI_JOBS slots, the builds compile through ccache, and on fewer than six cores the proofs run first and the mutant table after them. The decode-core suite took 1,369 s (945 s of it the build) and the model and RS suites 279 s together (`make test-core`, `make test TEST_PARALLEL=1` with those two). A `.ci/run` with CI_JOBS=2 under `taskset -c 0,1`, on the shared machine with a load of 12 to 25 from other work, passed the proofs (14 of 14, 2,009 s wall, 1,233 s of processor time), lint and elaboration (2,257 s wall, about 320 s) and the from-X runs of `make test` (521 s of their 900 s limit, at the lower priority beside the proofs), but did not reach the end of the mutant table or of the tests in the time there was, so no whole two-core figure has been measured. Projected from these figures, the tests still need about 10,000 s of processor time and a run about 19,000 s, which is about 40 minutes on eight cores and over two and a half hours on two. Most of what remains is the mutant table and the simulation of the flip router. Forming `upd_select` as an AND-OR over whole updates instead of bit by bit, the same logic, is proposed to cut the latter; it has not been made or measured. |
+| CI time | On eight cores `.ci/run` takes 47 minutes against the aim of half an hour, and its 17,993 s of processor time cannot end on two cores within the two-hour limit. The tests take two thirds of it (11,858 s), and 98.8% of a profile of `loop_ber4.5e-3_full` falls in the Verilated design, about 30% of that in the per-bit loops of the flip router's `upd_select` (`dsn_sched_route`). Writing it as a word-wide AND-OR, the same logic, passes lint and the decode-core bench, but the scheduler alone then synthesized 137 ps worse on a path it does not touch, so it is not in this release. The mutant table takes 4,616 s. Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. In the CI run above every step passed but the mutant table, where the m30 proof stopped on an internal error of its engine; the same proof passed when run again, and such a proof is now run twice before it fails. That change was run on m20 and m30 alone (both proved), not in a whole `.ci/run`. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
