@@ -899,7 +899,8 @@ void test_align_offsets(Result& r, const RunOptions& o) {
     s.offset = offset;
     s.ber = 1e-4;
     start(b, s);
-    run_frames(b, 14);
+    // Locked by frame 3, so about seven frames are compared, three more than the check needs
+    run_frames(b, 10);
     const uint32_t status = b.read(DSN_REG_STATUS);
     r.check((status & kLocked) == kLocked, "offset %d: STATUS 0x%02x", offset, status);
     b.drain();
@@ -1017,7 +1018,9 @@ void test_stall_pattern(Result& r, const RunOptions& o) {
     for (const auto& span : next_spans) next |= payload_overlaps(b.line, place, span.first, span.second);
     ++(in ? inside : next ? next_block : outside);
   };
-  run_frames(b, 40);
+  // Block 9, the last with flagged rows, takes its row flags near line frame 28, four
+  // frames before the line stops
+  run_frames(b, 32);
   finish_loop(r, b, false);
   r.note("flagged words: %llu in the four rows, %llu in the next block's crossing rows, %llu elsewhere",
          static_cast<unsigned long long>(inside), static_cast<unsigned long long>(next_block),

@@ -346,7 +346,8 @@ void test_latency_min_gapped(Result& r, const RunOptions& o) {
   r.check(b.latency == 1024, "L in use %u with 1000 written, 1024 expected", b.latency);
   b.start_rx_model(b.rx_config());
   b.rule.set_warmup_frames(warmup_for(1e-3));
-  run_frames(b, frames_scaled(o, 24));
+  // Every block is frozen the same way, and 16 frames bring six whole blocks after the lock
+  run_frames(b, frames_scaled(o, 16));
   finish_loop(r, b, false);
   r.note("model: %llu rows flagged, %llu early departures",
          static_cast<unsigned long long>(b.model->counters().uncorrectable_rows),
