@@ -71,8 +71,10 @@ void test_signal_degrade(Result& r, const RunOptions& o) {
   r.check(irq & DSN_IRQ_SD_MASK, "IRQ_STATUS 0x%03x without the signal-degrade bit", irq);
   r.check(b.irq, "irq_o low with signal degrade enabled");
 
+  // Errors are mostly corrected in the first period after their block arrives, so degrade
+  // clears within about three frame times of the change and eight frames leave five to spare
   b.line.set_ber(0);
-  run_frames(b, 24);
+  run_frames(b, 8);
   status = b.read(DSN_REG_STATUS);
   r.check(!b.model->status().signal_degrade, "model still in signal degrade at BER 0");
   r.check(!(status & DSN_STATUS_SD_MASK), "STATUS 0x%02x still in signal degrade at BER 0", status);
