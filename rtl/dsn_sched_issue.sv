@@ -266,25 +266,49 @@ module dsn_sched_issue #(
   // left, it is counted at once and groups whose nonzero components all failed on their
   // present state are skipped, since decoding them again changes nothing. Otherwise every
   // nonzero group is issued and counted in order, so the budget ends exactly where it should.
-  slot_t                              load_slot;
-  logic  [  GROUPS-1:0]               load_nonzero;
-  logic  [  GROUPS-1:0]               load_active;
-  logic  [    SPAN-1:0][BUDGET_W-1:0] slot_count;
-  logic  [BUDGET_W-1:0]               load_count;
-  logic  [BUDGET_W-1:0]               budget_now;
-  logic  [  BUDGET_W:0]               room_idle;
-  logic  [  BUDGET_W:0]               room_issue;
-  logic                               budget_step;
-  logic                               load_fits;
+  slot_t                                    load_slot;
+  logic  [  GROUPS-1:0]                     load_nonzero;
+  logic  [  GROUPS-1:0]                     load_active;
+  logic  [    SPAN-1:0][    BUDGET_W-1:0]   slot_count;
+  logic  [    SPAN-1:0][             1:0]   slot_fits;
+  logic  [    SPAN-1:0][1:0][BUDGET_W-1:0]  slot_budget;
+  logic  [BUDGET_W-1:0]                     budget_now;
+  logic  [BUDGET_W-1:0]                     load_budget;
+  logic  [  BUDGET_W:0]                     room_idle;
+  logic  [  BUDGET_W:0]                     room_issue;
+  logic                                     budget_step;
+  logic                                     load_fits;
 
-  // Every slot's nonzero groups are counted before the slot is chosen, and the room left in
-  // the budget comes from the flops, to keep the popcount off the path from the slot select.
+  function automatic logic [BUDGET_W-1:0] count_groups(logic [GROUPS-1:0] groups);
+    logic [GROUPS-1:0][BUDGET_W-1:0] sum;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      sum[group] = BUDGET_W'(groups[group]);
+    end
+    for (int unsigned span = 1; span < GROUPS; span = span * 2) begin
+      for (int unsigned group = 0; group + span < GROUPS; group = group + 2 * span) begin
+        sum[group] = sum[group] + sum[group+span];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  // Every slot's nonzero groups are counted, checked against the room left and added to the
+  // budget, for a step of zero and of one, before the slot is chosen. The slot select and the
+  // issue decision then only pick among the results, which keeps them and the popcount apart
+  // on the group-budget path. The room comes from the flops.
   always_comb begin
     slot_count = '0;
+    // one bit more, so a budget past G_MAX leaves no room
+    room_idle  = (BUDGET_W + 1)'(G_MAX) - {1'b0, budget_q};
+    room_issue = room_idle - (BUDGET_W + 1)'(32'd1);
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned group = 0; group < GROUPS; group++) begin
-        slot_count[slot] += BUDGET_W'(group_nonzero_i[slot][group]);
-      end
+      slot_count[slot] = count_groups(group_nonzero_i[slot]);
+    end
+    for (int unsigned slot = 0; slot < SPAN; slot++) begin
+      slot_fits[slot][0]   = !room_idle[BUDGET_W] && {1'b0, slot_count[slot]} <= room_idle;
+      slot_fits[slot][1]   = !room_issue[BUDGET_W] && {1'b0, slot_count[slot]} <= room_issue;
+      slot_budget[slot][0] = budget_q + slot_count[slot];
+      slot_budget[slot][1] = budget_q + slot_count[slot] + BUDGET_W'(32'd1);
     end
   end
 
@@ -297,14 +321,10 @@ module dsn_sched_issue #(
     endcase
     load_nonzero = nonzero_at[load_slot];
     load_active = active_at[load_slot];
-    load_count = slot_count[load_slot];
     budget_step = issue_now && !counted_q;
     budget_now = budget_q + BUDGET_W'(budget_step);
-    // one bit more, so a budget past G_MAX leaves no room
-    room_idle = (BUDGET_W + 1)'(G_MAX) - {1'b0, budget_q};
-    room_issue = room_idle - (BUDGET_W + 1)'(32'd1);
-    load_fits    = budget_step ? !room_issue[BUDGET_W] && {1'b0, load_count} <= room_issue
-        : !room_idle[BUDGET_W] && {1'b0, load_count} <= room_idle;
+    load_fits = slot_fits[load_slot][budget_step];
+    load_budget = slot_budget[load_slot][budget_step];
   end
 
   // Crossing veto targets of this pass, by age
@@ -411,7 +431,7 @@ module dsn_sched_issue #(
                 if (live_static_q[3]) begin
                   mask_q    <= load_fits ? load_active : load_nonzero;
                   counted_q <= load_fits;
-                  if (load_fits) budget_q <= budget_now + load_count;
+                  if (load_fits) budget_q <= load_budget;
                 end
                 state_q <= any_live_nonzero ? SEQ_ISSUE : SEQ_END;
               end
@@ -445,7 +465,7 @@ module dsn_sched_issue #(
             end else if (set_drained) begin
               mask_q    <= load_fits ? load_active : load_nonzero;
               counted_q <= load_fits;
-              if (load_fits) budget_q <= budget_now + load_count;
+              if (load_fits) budget_q <= load_budget;
               state_q <= SEQ_ISSUE;
             end else begin
               state_q <= SEQ_WAIT;
@@ -455,7 +475,7 @@ module dsn_sched_issue #(
             if (set_drained) begin
               mask_q    <= load_fits ? load_active : load_nonzero;
               counted_q <= load_fits;
-              if (load_fits) budget_q <= budget_now + load_count;
+              if (load_fits) budget_q <= load_budget;
               state_q <= SEQ_ISSUE;
             end
           end
@@ -477,7 +497,7 @@ module dsn_sched_issue #(
                 if (next_ready) begin
                   mask_q    <= load_fits ? load_active : load_nonzero;
                   counted_q <= load_fits;
-                  if (load_fits) budget_q <= budget_now + load_count;
+                  if (load_fits) budget_q <= load_budget;
                 end else begin
                   state_q <= SEQ_SELECT;
                 end
