@@ -358,12 +358,9 @@ module dsn_sched_route #(
   function automatic upd_t upd_select(logic [UPDATES-1:0] chosen, upd_t [UPDATES-1:0] update,
                                       logic [UPDATES-1:0] valid);
     upd_t upd;
-    for (int unsigned bit_index = 0; bit_index < UPD_W; bit_index++) begin
-      logic [UPDATES-1:0] update_bits;
-      for (int unsigned index = 0; index < UPDATES; index++) begin
-        update_bits[index] = update[index][bit_index];
-      end
-      upd[bit_index] = |(chosen & update_bits);
+    upd = '0;
+    for (int unsigned index = 0; index < UPDATES; index++) begin
+      upd = upd | (update[index] & {UPD_W{chosen[index]}});
     end
     upd.valid = |(chosen & valid);
     return upd;
