@@ -479,6 +479,22 @@ slack is often on an input. At the top most unit inputs come straight from a
 neighbour's register and arrive far earlier, which the whole-top figures
 show.
 
+The router's port select was later written as a word-wide AND-OR, which
+the simulator runs far faster, and the issue stage now checks and adds the
+nonzero-group count of every slot before the slot select picks one. Neither
+change alters a register or a cycle. ``dv/scripts/rtl_equiv.sh`` proves a
+module equal to its version at another commit, with the registers matched
+by name, and it proved ``dsn_sched_issue`` equal at its own parameters and at
+``OUTSTANDING = 32``. The router's select function was proved equal alone.
+With both changes ``make synth-unit-dsn_window_scheduler`` gives 507,673
+cells, 79,652 registers and a worst slack of +47 ps, on ``group_nonzero_i``
+into ``u_issue.budget_q``, with no failing endpoint. The popcount takes about
+750 ps of that path. A run on an earlier form of the issue change, which
+differed only for slot numbers that never occur, missed by 86 ps on
+``word_i`` into ``u_flags.rows_q``, a path that neither change touches, so
+the scheduler's reported slack still moves by more than its margin from run
+to run.
+
 The encoder read its column entry for a closing row with one 510-way
 multiplexer, written as a priority chain, between the segment registers and
 ``target_q``. That path had 15 ps in the layout estimate. The read is now
