@@ -3,10 +3,11 @@
 #
 #   dv/scripts/rtl_equiv.sh MODULE [COMMIT] [PARAM=VALUE ...]
 #
-# Both versions are elaborated from rtl/dsn_fec.f and flattened. Registers are matched by
-# name, so the proof covers rewrites that keep every register and its name. The registers
-# are cut into inputs and outputs, and every register input and module output is proved
-# equal for every state and input. The script exits 0 only on a proof.
+# Both versions are elaborated from rtl/dsn_fec.f and flattened. Signals of the same name
+# are matched, registers included, so the proof covers rewrites that keep every register and
+# its name. Each matched signal is proved equal on the assumption that the others are, then
+# by induction, and the script exits 0 only when every one of them is proved. The router at
+# full size needed over 9 GB in the simple proof step and was not proved this way.
 set -euo pipefail
 
 module=${1:?module name}
