@@ -259,25 +259,25 @@ module dsn_sched_issue #(
     end
   end
 
-  logic                               issue_now;
-  logic                               past_issue;
+  logic                                             issue_now;
+  logic                                             past_issue;
 
   // Set start. Every nonzero group counts for the budget. When the whole set fits in what is
   // left, it is counted at once and groups whose nonzero components all failed on their
   // present state are skipped, since decoding them again changes nothing. Otherwise every
   // nonzero group is issued and counted in order, so the budget ends exactly where it should.
-  slot_t                                    load_slot;
-  logic  [  GROUPS-1:0]                     load_nonzero;
-  logic  [  GROUPS-1:0]                     load_active;
-  logic  [    SPAN-1:0][    BUDGET_W-1:0]   slot_count;
-  logic  [    SPAN-1:0][             1:0]   slot_fits;
-  logic  [    SPAN-1:0][1:0][BUDGET_W-1:0]  slot_budget;
-  logic  [BUDGET_W-1:0]                     budget_now;
-  logic  [BUDGET_W-1:0]                     load_budget;
-  logic  [  BUDGET_W:0]                     room_idle;
-  logic  [  BUDGET_W:0]                     room_issue;
-  logic                                     budget_step;
-  logic                                     load_fits;
+  slot_t                                            load_slot;
+  logic  [  GROUPS-1:0]                             load_nonzero;
+  logic  [  GROUPS-1:0]                             load_active;
+  logic  [    SPAN-1:0][BUDGET_W-1:0]               slot_count;
+  logic  [    SPAN-1:0][         1:0]               slot_fits;
+  logic  [    SPAN-1:0][         1:0][BUDGET_W-1:0] slot_budget;
+  logic  [BUDGET_W-1:0]                             budget_now;
+  logic  [BUDGET_W-1:0]                             load_budget;
+  logic  [  BUDGET_W:0]                             room_idle;
+  logic  [  BUDGET_W:0]                             room_issue;
+  logic                                             budget_step;
+  logic                                             load_fits;
 
   function automatic logic [BUDGET_W-1:0] count_groups(logic [GROUPS-1:0] groups);
     logic [GROUPS-1:0][BUDGET_W-1:0] sum;
