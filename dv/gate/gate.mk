@@ -5,11 +5,13 @@
 # netlists that units.txt names, whose relative paths start at GATE_ROOT. The RTL that
 # stands in for units in the testbench builds comes from GATE_RTL_ROOT, which must be the
 # tree the netlist was synthesized from.
+# GATE_CONFIG is full or lite, and must match the build of the netlist.
+GATE_CONFIG   ?= full
 GATE_BUILD    := $(BUILD)/gate
 GATE_NETLIST  ?= $(SYN_BUILD)/$(TOP)
 GATE_ROOT     ?= .
 GATE_RTL_ROOT ?= .
-GATE_TEST     ?= loop_ber0_full
+GATE_TEST     ?= loop_ber1e-3_full
 GATE_SCALE    ?= 1
 GATE_TRAFFIC  ?= 5000
 GATE_SEED     ?= 1
@@ -27,22 +29,30 @@ GATE_MACROS   := $(abspath rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram7_25
 # The whole netlist does not fit in memory in one testbench build, so the top-level test
 # runs once for each part below. A part takes the glue netlist and the netlists of its
 # units, and RTL for the other units. Every unit of units.txt must be in exactly one part.
-GATE_ALL_PARTS := misc scheduler memory store arrival encoder rsdecoder
+# The lite build has no RS codecs, so its misc part is one unit smaller and it has no
+# rsdecoder part.
+GATE_LITE_ABSENT := dsn_rs_encoder dsn_rs_decoder
+GATE_ABSENT       = $(if $(filter lite,$(GATE_CONFIG)),$(GATE_LITE_ABSENT))
+GATE_FILE_LIST    = $(if $(filter lite,$(GATE_CONFIG)),$(SYN_LITE_FILE_LIST),rtl/dsn_fec_syn.f)
+GATE_PART_UNITS_misc      := dsn_bch_decoder dsn_tx_framer dsn_rs_encoder dsn_rx_deframer dsn_rx_aligner
+GATE_PART_UNITS_scheduler := dsn_window_scheduler
+GATE_PART_UNITS_memory    := dsn_window_memory
+GATE_PART_UNITS_store     := dsn_syndrome_store
+GATE_PART_UNITS_arrival   := dsn_sc_arrival
+GATE_PART_UNITS_encoder   := dsn_sc_encoder
+GATE_PART_UNITS_rsdecoder := dsn_rs_decoder
+GATE_EVERY_PART := misc scheduler memory store arrival encoder rsdecoder
+$(foreach part,$(GATE_EVERY_PART),$(eval GATE_UNITS_$(part) = $$(filter-out $$(GATE_ABSENT),$$(GATE_PART_UNITS_$(part)))))
+GATE_ALL_PARTS  = $(foreach part,$(GATE_EVERY_PART),$(if $(GATE_UNITS_$(part)),$(part)))
 GATE_PARTS     ?= $(GATE_ALL_PARTS)
-GATE_UNITS_misc      := dsn_bch_decoder dsn_tx_framer dsn_rs_encoder dsn_rx_deframer dsn_rx_aligner
-GATE_UNITS_scheduler := dsn_window_scheduler
-GATE_UNITS_memory    := dsn_window_memory
-GATE_UNITS_store     := dsn_syndrome_store
-GATE_UNITS_arrival   := dsn_sc_arrival
-GATE_UNITS_encoder   := dsn_sc_encoder
-GATE_UNITS_rsdecoder := dsn_rs_decoder
 
 # Parameters that the top gives a unit, for a unit built from RTL
 GATE_PARAMS = $(foreach unit,$(SYN_UNITS),$(foreach setting,$(SYN_PARAMS_$(unit)),$(unit):$(setting)))
 
 gate_timed = start=$$(date +%s); $(2); status=$$?; echo "$(1) took $$(( $$(date +%s) - start )) s"; exit $$status
 
-.PHONY: gate-sim gate-netlist gate-reset gate-reset-lite gate-reset-rtl $(addprefix gate-test-,$(GATE_ALL_PARTS))
+.PHONY: gate-sim gate-sim-lite gate-netlist gate-reset gate-reset-lite gate-reset-rtl \
+	$(addprefix gate-test-,$(GATE_EVERY_PART))
 
 gate-sim: gate-netlist
 	@status=0; \
@@ -86,10 +96,14 @@ gate-reset: gate-netlist
 	  > reset.log 2>&1; status=$$?; cat reset.log; exit $$status))
 	@grep -q '^gate reset: passed$$' $(GATE_BUILD)/reset/reset.log || { echo "gate-reset: no pass line"; exit 1; }
 
-# The reset check on the netlist of make synth-lite. The whole lite netlist fits in one
-# four-state run, as the full one does.
+# The same runs on the netlist of make synth-lite
+GATE_LITE = GATE_CONFIG=lite GATE_NETLIST=$(SYN_LITE_BUILD)/$(TOP) GATE_BUILD=$(BUILD)/gate_lite
+
 gate-reset-lite:
-	$(MAKE) --no-print-directory gate-reset GATE_NETLIST=$(SYN_LITE_BUILD)/$(TOP) GATE_BUILD=$(BUILD)/gate_lite
+	$(MAKE) --no-print-directory gate-reset $(GATE_LITE)
+
+gate-sim-lite:
+	$(MAKE) --no-print-directory gate-sim $(GATE_LITE)
 
 # The same check on the RTL of GATE_RTL_ROOT, to tell the netlist's unknowns from the
 # design's. It is not part of make gate-sim.
@@ -103,11 +117,13 @@ gate-reset-rtl:
 	@grep -q '^gate reset: passed$$' $(GATE_BUILD)/reset_rtl/reset.log || { echo "gate-reset-rtl: no pass line"; exit 1; }
 
 # One top-level test on the part's netlists, and the closing line of exactly one pass
-$(addprefix gate-test-,$(GATE_ALL_PARTS)): gate-test-%: gate-netlist
+$(addprefix gate-test-,$(GATE_EVERY_PART)): gate-test-%: gate-netlist
+	@test -n "$(GATE_UNITS_$*)" || { echo "gate-test-$*: the $(GATE_CONFIG) build has no unit of this part"; exit 1; }
 	rm -rf $(GATE_BUILD)/$*
-	dv/gate/gate_files.sh $(GATE_BUILD)/$* $(GATE_RTL_ROOT) $(GATE_GLUE) $(GATE_BUILD)/units.txt \
+	dv/gate/gate_files.sh $(GATE_BUILD)/$* $(GATE_RTL_ROOT) $(GATE_FILE_LIST) $(GATE_GLUE) $(GATE_BUILD)/units.txt \
 	  "$(GATE_UNITS_$*)" $(GATE_PARAMS)
 	printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) >> $(GATE_BUILD)/$*/files.f
+	$(if $(filter lite,$(GATE_CONFIG)),echo '-CFLAGS -DDSN_LITE' >> $(GATE_BUILD)/$*/files.f)
 	@ulimit -v $(GATE_MEMORY); $(call gate_timed,$* build,$(call gate_tb_build,$(GATE_BUILD)/$*,files.f))
 	@ulimit -v $(GATE_MEMORY); \
 	$(call gate_timed,$* run,($(GATE_TIME) $(GATE_BUILD)/$*/Vdsn_fec $(GATE_TEST) --seed $(GATE_SEED) --scale $(GATE_SCALE) \

@@ -1,15 +1,16 @@
 #!/bin/bash
 # File list of one gate-level testbench build: the glue netlist, the unit netlists named,
 # and the RTL of every other unit.
-# Usage: gate_files.sh OUT_DIR RTL_ROOT GLUE UNIT_NETLISTS NETLIST_UNITS [UNIT:NAME=VALUE ...]
+# Usage: gate_files.sh OUT_DIR RTL_ROOT FILE_LIST GLUE UNIT_NETLISTS NETLIST_UNITS [UNIT:NAME=VALUE ...]
 set -euo pipefail
 
 out=$1
 rtl_root=$2
-glue=$3
-unit_netlists=$4
-netlist_units=$5
-shift 5
+file_list=$3
+glue=$4
+unit_netlists=$5
+netlist_units=$6
+shift 6
 
 # Sources of a file list and of the lists it includes
 expand() {
@@ -23,9 +24,11 @@ expand() {
   done
 }
 
+# The defines of the build (DSN_LITE) go first, because the RTL units read the
+# configuration from the package
 mkdir -p "$out/rtl"
-: > "$out/files.f"
-for source in $(expand < "$rtl_root/rtl/dsn_fec_syn.f"); do
+grep -h '^+define+' "$rtl_root/$file_list" > "$out/files.f" || true
+for source in $(expand < "$rtl_root/$file_list"); do
   module=$(basename "$source" .sv)
   [ "$module" = dsn_fec ] && continue
   case " $netlist_units " in *" $module "*) continue ;; esac
