@@ -64,19 +64,21 @@ gate-sim: gate-netlist
 	done; \
 	if [ $$status = 0 ]; then echo "gate-sim: passed"; else echo "gate-sim: failed"; fi; exit $$status
 
-# Fails plainly on a missing netlist, unit netlist or cell model
+# Fails plainly on a missing netlist, unit netlist or cell model. The unit list is
+# replaced in one step, because parts can run side by side (make -j2 gate-test-NAME ...).
 gate-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "gate-sim: FLOW_HOME is not set"; exit 1; }
 	@for file in $(GATE_CELLS); do test -f $$file || { echo "gate-sim: no cell models $$file"; exit 1; }; done
 	@test -f $(GATE_GLUE) || { echo "gate-sim: no netlist $(GATE_GLUE), run make synth"; exit 1; }
 	@test -f $(GATE_NETLIST)/units.txt || { echo "gate-sim: no unit list $(GATE_NETLIST)/units.txt"; exit 1; }
 	@mkdir -p $(GATE_BUILD)
-	@: > $(GATE_BUILD)/units.txt; \
+	@: > $(GATE_BUILD)/units.txt.$$$$; \
 	for path in $$(cat $(GATE_NETLIST)/units.txt); do \
 	  case $$path in /*) ;; *) path=$(abspath $(GATE_ROOT))/$$path ;; esac; \
 	  test -f $$path || { echo "gate-sim: no unit netlist $$path"; exit 1; }; \
-	  echo $$path >> $(GATE_BUILD)/units.txt; \
+	  echo $$path >> $(GATE_BUILD)/units.txt.$$$$; \
 	done; \
+	mv $(GATE_BUILD)/units.txt.$$$$ $(GATE_BUILD)/units.txt; \
 	for unit in $$(sed 's|.*/||; s|\.v$$||' $(GATE_BUILD)/units.txt); do \
 	  parts=0; for taken in $(foreach part,$(GATE_ALL_PARTS),$(GATE_UNITS_$(part))); do \
 	    [ $$taken = $$unit ] && parts=$$((parts + 1)); done; \
