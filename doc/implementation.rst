@@ -248,6 +248,18 @@ assembled netlist timed as one design):
      - 472,235
      - +41
      - 0
+   * - Full, this release, every unit with the present constraints
+     - 2,843,753
+     - 418,440
+     - 472,727
+     - -181
+     - -16,832
+   * - Lite (``rtl/dsn_fec_lite_syn.f``), this release
+     - 2,522,448
+     - 380,215
+     - 428,878
+     - -173
+     - -13,520
    * - Full, commit 6103fff
      - 2,831,490
      - 418,296
@@ -280,7 +292,31 @@ from the runs below where their elaboration matched. Its worst paths are the
 sequencer's group budget (``u_issue.budget_q``, +41 ps), then the store lanes
 from the aligner's ``out_frame`` register (+230 ps).
 
-The second line is the RTL of commit 6103fff with the present constraints.
+The second and third lines are ``make synth-lite`` and ``make synth`` on
+commit f2c6353, the RTL of the first line, with every unit synthesized under
+the present constraints. The store, the scheduler, the component decoder,
+the aligner and the arrival unit therefore carry their border budgets. The
+lite run built all nine of its units, and the full run took from it every
+unit whose elaboration matched and built the transmit framer and both RS
+codecs again. Both miss, the full build by 181 ps at 426 endpoints and the
+lite build by 173 ps at 345. Every failing endpoint is in the store lanes, a
+``stale_q`` register (409 in the full build, 331 in the lite build) or the
+enable of a set's clock gate (17 and 14), and every failing path starts at
+the aligner's ``out_frame`` register. The worst one leaves the aligner on
+``word_o`` (412 ps, an unbuffered net of 55 loads), runs through the
+scheduler's position arithmetic to ``col_slot_o`` (1,944 ps, 33 loads) and
+through the store's column-slot fan-out (nets of 48, 242 and 256 loads) into
+``g_lane[12].u_lane.stale_q[73]`` at 3,224 ps. The path crosses two unit
+borders in one cycle. The scheduler alone gives ``col_slot_o`` +190 ps from
+``word_i`` with its 560 ps budget, and the store alone gives the same
+registers +1,128 ps from ``col_slot_i`` with the common budget, because
+there its input has no driver and takes no time to reach the lanes. The
+first line, which meets, was assembled from older netlists of these units.
+Once the units were built, the glue and the assembly of the lite build
+took 7 minutes with a peak of 3.2 GB, and those of the full build, with its
+transmit framer, 10 minutes with a peak of 3.5 GB.
+
+The fourth line is the RTL of commit 6103fff with the present constraints.
 It misses by 18 ps at 28 endpoints, and their slacks add up to the total.
 Every one of them is a ``gather_mask`` register of one flip-combining unit
 of the window memory (``g_bank[3].g_half[0].u_rmw``), on the path from the
@@ -294,7 +330,7 @@ same unit and of ``g_bank[8].g_half[1]`` (+10 to +18 ps). The decode core
 scheduler and both RS codecs were synthesized in that run, and the other
 units were taken from earlier runs whose elaboration, script, constraints
 and libraries matched. An earlier report of this line gave 115 failing
-endpoints, which was a miscount. The fourth line is the run before the
+endpoints, which was a miscount. The sixth line is the run before the
 receive changes (the correction counters, early departure in the arrival
 cycle, the protection rule and the framer's lead). It met with +136 ps,
 its worst path from the aligner's ``out_frame`` register into the
@@ -302,7 +338,7 @@ scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
 component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
 macros, and 19,012 cells of the top's own logic.
 
-The third line is ``make synth`` on commit ed91241, which is 6103fff with
+The fifth line is ``make synth`` on commit ed91241, which is 6103fff with
 the window memory's flip-combining change (see Failing paths). The window
 memory was taken from its own unit run on that RTL and every other unit
 from the run of the first line. The whole top then meets with +24 ps and
@@ -726,7 +762,9 @@ unit netlists that its ``units.txt`` names. The cells are the ASAP7 RVT
 models and ``empty.v`` of the flow scripts' platform (``verilog/stdcell``),
 and the macros are the models in ``rtl/macros``. The cells run without their
 timing, so this checks the function and the reset of the netlist, not its
-timing. Like ``make pnr``, it is not part of CI. It fails on an unknown
+timing. ``make gate-sim-lite`` and ``make gate-reset-lite`` run the same on
+the netlist of ``make synth-lite`` in ``build/syn_lite/dsn_fec``. Like
+``make pnr``, they are not part of CI. It fails on an unknown
 control output after reset, a failing test, a run without its pass line, and
 a missing netlist, unit netlist or cell model file.
 
@@ -753,12 +791,20 @@ fails when no receive client word has come out. On the RTL
 The top-level test is the C++ testbench of ``dv/tb``, built as for
 ``make test-top-sim`` but without the queue probe (``TB_NO_SCOPE_TABLE``),
 which reads internal scopes that a netlist does not have. It runs
-``GATE_TEST``, by default ``loop_ber0_full`` (30 frames from the client
-through the transmitter and the line into the receiver at one word a cycle,
-with every client word compared with the model). One testbench build of the
-whole netlist would need about 20 GB by the estimate below, more than our
-shared 24 GB machine can give one job, so the test runs once for each of
-seven parts (``GATE_PARTS``). A part takes the glue
+``GATE_TEST``, by default ``loop_ber1e-3_full``. That is 30 frames from the
+client through the transmitter and a line with a BER of 10⁻³ into the
+receiver at one word a cycle, with every client word compared with the
+model, so the component decoders correct errors in it. The runs on older
+netlists below took ``loop_ber0_full``, the default then, in which nothing
+is corrected. One testbench build of the
+whole netlist would need about 20 GB by the estimate below (about 18 GB for
+the 2.5 million cells of the lite build), more than our shared 24 GB machine
+can give one job, so the test runs once for each of seven parts
+(``GATE_PARTS``). The lite build has six, because it has no RS codecs. Its
+``misc`` part has no RS encoder and it has no ``rsdecoder`` part. With
+``GATE_CONFIG=lite`` the RTL units of a part come from
+``rtl/dsn_fec_lite_syn.f`` with ``DSN_LITE`` defined, and the testbench is
+built for the lite build. A part takes the glue
 netlist, the netlists of its own units and the RTL of the other units, and
 every unit netlist is in exactly one part. A unit built from RTL gets the
 parameters that the top gives it (``SYN_PARAMS_NAME``, so
