@@ -26,6 +26,11 @@ GATE_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS     = $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_MACROS   := $(abspath rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram7_256x32.sv)
 
+# The testbench builds take our own models of the sequential cells in place of the kit's,
+# whose flops update in the active region and race the RTL flops of a part that sit on a
+# clock gated in the netlist. The reset check keeps the kit's models.
+GATE_TB_CELLS  = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(abspath dv/gate/asap7_seq_models.v)
+
 # The whole netlist does not fit in memory in one testbench build, so the top-level test
 # runs once for each part below. A part takes the glue netlist and the netlists of its
 # units, and RTL for the other units. Every unit of units.txt must be in exactly one part.
@@ -124,7 +129,7 @@ $(addprefix gate-test-,$(GATE_EVERY_PART)): gate-test-%: gate-netlist
 	rm -rf $(GATE_BUILD)/$*
 	dv/gate/gate_files.sh $(GATE_BUILD)/$* $(GATE_RTL_ROOT) $(GATE_FILE_LIST) $(GATE_GLUE) $(GATE_BUILD)/units.txt \
 	  "$(GATE_UNITS_$*)" $(GATE_PARAMS)
-	printf '%s\n' $(GATE_CELLS) $(GATE_MACROS) >> $(GATE_BUILD)/$*/files.f
+	printf '%s\n' $(GATE_TB_CELLS) $(GATE_MACROS) >> $(GATE_BUILD)/$*/files.f
 	$(if $(filter lite,$(GATE_CONFIG)),echo '-CFLAGS -DDSN_LITE' >> $(GATE_BUILD)/$*/files.f)
 	@ulimit -v $(GATE_MEMORY); $(call gate_timed,$* build,$(call gate_tb_build,$(GATE_BUILD)/$*,files.f))
 	@ulimit -v $(GATE_MEMORY); \
