@@ -292,7 +292,7 @@ from the runs below where their elaboration matched. Its worst paths are the
 sequencer's group budget (``u_issue.budget_q``, +41 ps), then the store lanes
 from the aligner's ``out_frame`` register (+230 ps).
 
-The second and third lines are ``make synth-lite`` and ``make synth`` on
+The second and third lines are ``make synth`` and ``make synth-lite`` on
 commit f2c6353, the RTL of the first line, with every unit synthesized under
 the present constraints. The store, the scheduler, the component decoder,
 the aligner and the arrival unit therefore carry their border budgets. The
@@ -814,6 +814,113 @@ build folder, because the glue netlist instantiates it without parameters.
 the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
 ``GATE_ROOT`` can point at a netlist that another tree made.
 
+The netlists of commit f2c6353 (the second and third lines of the
+whole-top table) are the ones of this tree. Each part ran
+``loop_ber1e-3_full`` with seed 1 for 10,743 cycles, with the RTL of the
+same commit in the units outside the part. In every part that passed, the
+line flipped 3,955 bits and the receiver gave 6,632 client words equal to
+the model in data and flags, 6,255 of them inside the latency check at
+2,553 cycles. Of the 472 payload bits in error, 457 came in the warm-up and
+15 in the last five blocks, which the test leaves out, and none in the
+2,380 words between, so the decoders corrected every error they were given
+there. The machine ran at a load of about 25 on 8 cores, with two of these
+jobs at a time. Builds give the time of the whole build and the peak of its
+first step, and peaks are resident memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Build
+     - Run
+     - Result
+   * - Reset check, lite (``make gate-reset-lite``)
+     - Whole lite top (2,522,448 cells)
+     - 382 s and 3.9 GB with the run
+     - 5,068 cycles
+     - Pass. Every control output known from the end of reset to cycle
+       5,068, ID read as 0xD5EC0100, 4,764 line words looped back and 1,243
+       receive client words
+   * - Reset check, full (``make gate-reset``)
+     - Whole full top (2,843,753 cells)
+     - 313 s and 4.1 GB with the run
+     - 5,068 cycles
+     - Pass. As above, with 4,759 line words and 1,238 receive client words
+   * - Lite part ``misc`` (``make gate-test-misc GATE_CONFIG=lite``)
+     - Sixteen component decoders, transmit framer, deframer and aligner
+       (326,897 cells)
+     - 167 s, 1.9 GB
+     - 17 cycles/s, 0.6 GB
+     - Pass
+   * - Lite part ``arrival``
+     - Arrival syndromes (272,776 cells)
+     - 176 s, 2.3 GB
+     - 14 cycles/s, 0.7 GB
+     - Pass
+   * - Lite part ``encoder``
+     - Staircase encoder (231,946 cells)
+     - 134 s, 2.3 GB
+     - 19 cycles/s, 0.7 GB
+     - Pass
+   * - Lite part ``memory``
+     - Window memory (378,529 cells)
+     - 147 s, 2.9 GB
+     - 28 cycles/s, 1.2 GB
+     - Pass
+   * - Lite part ``scheduler``, with the kit's cell models
+     - Window scheduler (512,802 cells)
+     - 257 s, 4.6 GB
+     - 2,072 cycles
+     - Fail, a testbench fault (see below). Assertions of the RTL decoders
+       failed in cycle 2,071 and the run stopped
+   * - Lite part ``scheduler``, with our cell models
+     - Window scheduler
+     - 285 s, 4.3 GB
+     - 474 cycles/s, 2.1 GB
+     - Pass
+   * - Lite part ``store``
+     - Syndrome store (796,426 cells)
+     - 148 s, 6.2 GB
+     - 30 cycles/s, 4.3 GB
+     - Pass
+   * - Full part ``rsdecoder`` (``make gate-test-rsdecoder``)
+     - RS decoder (267,373 cells)
+     - not finished
+     - not finished
+     - Not decided. Started once with the kit's models and stopped
+       unfinished to free a slot for the scheduler's second run, then
+       started again with our models, and not finished when this was
+       written
+
+The scheduler's part first failed. In cycle 2,071 the assertions of twelve
+of the sixteen RTL decoders in that part failed together (``latency_a``,
+``tag_a``, ``flips_packed_a`` and four others) and the run stopped. The
+decoders run on the clock gates of the decode core, which are cells of the
+glue netlist, and in this part they took their requests from the netlist of
+the scheduler. The kit's flop models are tables whose outputs change in the
+active region, while an RTL flop's output changes in the NBA region. With no
+cell delays, the gated clock rises a step after the main clock, so a decoder
+flop took the scheduler's new request instead of the one it was meant to
+take. In the other parts the scheduler was RTL, so its requests changed late
+enough, and at BER 0, the test of the older runs, the decoders never got a
+request, so the fault did not show there. The testbench builds now take our
+own models of the five sequential cells in the netlists
+(``dv/gate/asap7_seq_models.v``), whose flops update like RTL flops and
+whose clock gate is the cell's latch and AND, and with them the scheduler's
+part passes. The reset check keeps the kit's models, and the ``misc``,
+``arrival``, ``encoder``, ``memory`` and ``store`` parts above ran with the
+kit's models, before the change.
+
+The lite parts were started with ``make gate-test-NAME`` and the variables
+of ``make gate-sim-lite``, two at a time, which is what
+``make gate-sim-lite`` runs one after another. In both reset checks the
+control outputs were already known at the first sample in reset. The full netlist takes
+every unit but the transmit framer and the RS codecs from the lite run, as
+the same files, so the lite parts of the window memory, store, encoder,
+scheduler, arrival unit, decoders, deframer and aligner also ran those unit
+netlists of the full build, though with the lite glue around them.
+
 The netlist of commit 6103fff (the first line of the whole-top table) was
 simulated as far as the shared machine's memory allowed. Every run that was
 started is listed. Peaks are resident memory.
@@ -867,8 +974,8 @@ decoder, so the units outside each part were built from that RTL. The unit
 netlists inside each part are those of commit 6103fff, and no port of any
 unit changed in between, so the mix builds and runs as one design. The
 netlist of commit 6103fff has therefore passed three of the seven
-parts, and its reset from an unknown state has not been checked. The reset check of the
-earlier netlist, below, is the last one that finished.
+parts, and its reset from an unknown state has not been checked. The reset
+checks of this tree's netlists, above, replace it.
 
 The runs below took an earlier netlist of the full build (2,745,442 cells),
 made from the tree of commit 368b8b0,
@@ -951,8 +1058,7 @@ synthesized again from that change (``make synth-unit-dsn_rx_aligner``) and
 the glue and the other ten unit netlists of the run above, the reset check
 passes: every control output is known in every cycle from the end of reset
 to cycle 1,068, and ID reads 0xD5EC0100 (``make gate-reset``, 190 s,
-3.9 GB). The netlist of the present tree as a whole, whose other units have
-changed since, has not been simulated.
+3.9 GB).
 
 The RTL run also showed two assertions failing from an unknown start, though
 the design was right in both cases. ``gate_holds_a`` of ``dsn_store_lane``
@@ -1020,7 +1126,12 @@ What was not run
   from one such run on commit 6103fff, in which the store, the scheduler and
   both RS codecs were synthesized again and every other unit's netlist was
   taken from an earlier run whose elaboration matched.
-- The lite netlist was not simulated at gate level.
+- The whole lite netlist was not built into one testbench, because by the
+  estimate above it needs about 18 GB, so the top-level test ran on it in
+  six parts. Unit netlists meet each other only in the reset check, which
+  runs the whole netlist with the kit's cell models and checks only that the
+  control outputs are known, so a race like the one of the scheduler's part
+  between two netlist units on different clocks would not show there.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
 - The whole top was not assembled again (``make synth``) from the netlists
