@@ -29,7 +29,8 @@ GATE_MACROS   := $(abspath rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram7_25
 # The testbench builds take our own models of the sequential cells in place of the kit's,
 # whose flops update in the active region and race the RTL flops of a part that sit on a
 # clock gated in the netlist. The reset check keeps the kit's models.
-GATE_TB_CELLS  = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(abspath dv/gate/asap7_seq_models.v)
+GATE_TB_CELLS  = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_RVT_,$(file)),,$(file))) \
+                 $(abspath dv/gate/asap7_seq_models.v)
 
 # The whole netlist does not fit in memory in one testbench build, so the top-level test
 # runs once for each part below. A part takes the glue netlist and the netlists of its
