@@ -884,14 +884,18 @@ first step, and peaks are resident memory.
      - 148 s, 6.2 GB
      - 30 cycles/s, 4.3 GB
      - Pass
-   * - Full part ``rsdecoder`` (``make gate-test-rsdecoder``)
+   * - Lite part ``misc`` again, with our cell models
+     - as above
+     - 66 s, 1.7 GB
+     - 64 cycles/s, 0.5 GB
+     - Pass
+   * - Full part ``rsdecoder`` (``make gate-test-rsdecoder``), with our
+       cell models
      - RS decoder (267,373 cells)
-     - not finished
-     - not finished
-     - Not decided. Started once with the kit's models and stopped
-       unfinished to free a slot for the scheduler's second run, then
-       started again with our models, and not finished when this was
-       written
+     - 72 s, 2.2 GB
+     - 68 cycles/s, 0.6 GB
+     - Pass. 10,748 cycles, the rest as in the lite parts. The test runs in
+       staircase mode, so the RS decoder corrects nothing in it
 
 The scheduler's part first failed. In cycle 2,071 the assertions of twelve
 of the sixteen RTL decoders in that part failed together (``latency_a``,
@@ -908,9 +912,11 @@ request, so the fault did not show there. The testbench builds now take our
 own models of the five sequential cells in the netlists
 (``dv/gate/asap7_seq_models.v``), whose flops update like RTL flops and
 whose clock gate is the cell's latch and AND, and with them the scheduler's
-part passes. The reset check keeps the kit's models, and the ``misc``,
-``arrival``, ``encoder``, ``memory`` and ``store`` parts above ran with the
-kit's models, before the change.
+part passes. The reset check keeps the kit's models. The ``arrival``,
+``encoder``, ``memory`` and ``store`` parts above ran with the kit's models,
+before the change, and the ``misc`` part passed with both. A first run of
+the full build's ``rsdecoder`` part with the kit's models was stopped
+unfinished to free a slot for the scheduler's second run.
 
 The lite parts were started with ``make gate-test-NAME`` and the variables
 of ``make gate-sim-lite``, two at a time, which is what
