@@ -89,7 +89,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, and the copies share one compiler cache. In the CI run of this release (1,944 s wall, 4,616 s of processor time, three rows at a time) 26 rows were killed, m20 proved and m28 and m32 waived, but the m30 proof stopped when ABC's PDR hit an internal assertion; run again on the same tree it passed in 183 s. A proof whose engine stops on an error is now run once more (`dv/mutants/README.rst`) | `make mutants` |
 | CI time | about half an hour, and well under two hours on two cores | 2,823 s (47 minutes) for a `.ci/run` of this release on a clean clone on eight cores, using 17,993 s of processor time: lint and elaboration 233 s wall (301 s), proofs 1,220 s (1,213 s), mutant table 1,944 s (4,616 s), tests 2,583 s (11,858 s), coverage 6 s. On two cores that processor time alone takes at least 9,000 s, which misses the two-hour limit (known issue). A whole two-core run was started on the shared machine and stopped unfinished | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the lite netlist of commit f2c6353 (`make synth-lite`, 2,522,448 cells): the reset check of the whole netlist passes, with every control output known to cycle 5,068 and 1,243 receive client words looped back; `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. The whole lite netlist does not fit in one testbench build (about 18 GB), so it ran in parts, with RTL in the other units. The scheduler's part passes with our models of the sequential cells, after a race of the kit's flop models with the RTL decoders made it fail. On the full netlist of the same commit (`make synth`) the reset check passes as well (1,238 receive client words), and so does the RS decoder's part, the one part of the full build whose unit the lite build lacks; its other parts were not run (known issue) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-test-rsdecoder` |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the lite netlist of commit f2c6353 (`make synth-lite`, 2,522,448 cells): the reset check of the whole netlist passes, with every control output known to cycle 5,068 and 1,243 receive client words looped back; `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. The whole lite netlist does not fit in one testbench build (about 18 GB by estimate), so it ran in parts, with RTL in the other units. The scheduler's part passes with our models of the sequential cells, after a race of the kit's flop models with the RTL decoders made it fail. On the full netlist of the same commit (`make synth`) the reset check passes as well (1,238 receive client words), and so does the RS decoder's part, the one part of the full build whose unit the lite build lacks; its other parts were not run (known issue) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-test-rsdecoder` |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | missed on commit f2c6353 with every unit synthesized under the present constraints: by 181 ps at 426 endpoints (total -16,832 ps) for the full build, 2,843,753 cells, 418,440 registers, 472,727 µm², and by 173 ps at 345 endpoints (total -13,520 ps) for the lite build, 2,522,448 cells, 380,215 registers, 428,878 µm². Every failing path runs from the aligner's `out_frame` register through the scheduler's `col_slot_o` into the store lanes (known issue). The same RTL met with +41 ps when assembled from older netlists of the store, scheduler, decoder, aligner and arrival unit made with the common port budgets. Alone with their border budgets, the scheduler meets with +94 ps and the store misses by 158 ps on `upd_i` | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget; the syndrome store not laid out, and the scheduler's layout stopped for lack of time after global placement | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
@@ -112,7 +112,7 @@ runner fails on any other failure and on a listed test that passes.
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On eight cores `.ci/run` takes 47 minutes against the aim of half an hour, and its 17,993 s of processor time cannot end on two cores within the two-hour limit. The tests take two thirds of it (11,858 s), and 98.8% of a profile of `loop_ber4.5e-3_full` falls in the Verilated design, about 30% of that in the per-bit loops of the flip router's `upd_select` (`dsn_sched_route`). Writing it as a word-wide AND-OR, the same logic, passes lint and the decode-core bench, but the scheduler alone then synthesized 137 ps worse on a path it does not touch, so it is not in this release. The mutant table takes 4,616 s. Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. In the CI run above every step passed but the mutant table, where the m30 proof stopped on an internal error of its engine; the same proof passed when run again, and such a proof is now run twice before it fails. That change was run on m20 and m30 alone (both proved), not in a whole `.ci/run`. |
-| Gate-level netlist of this tree | The lite netlist of commit f2c6353 passed its reset check and `loop_ber1e-3_full` in all six of its parts (`make gate-reset-lite`, `make gate-sim-lite`), and the full netlist of the same commit passed its reset check (`make gate-reset`). Five of the lite parts ran with the kit's cell models and the scheduler's with our own models (`dv/gate/asap7_seq_models.v`), which the parts now use. With the kit's models the scheduler's part fails in cycle 2,071 on the RTL decoders' assertions, because the kit's flops change their outputs before an RTL flop on a gated clock samples them. Of the full netlist's own parts only the RS decoder's was run, and it passed (`make gate-test-rsdecoder`, in staircase mode, so the RS decoder corrects nothing). Its window memory, store, encoder, scheduler, arrival, decoder, deframer and aligner netlists are the same files as the lite build's, so they passed in the lite parts, but with the lite glue around them. Its transmit framer, RS encoder and glue ran only in its reset check. The lite build is the one that meets the gate-level requirement here |
+| Gate-level netlist of this tree | The lite netlist of commit f2c6353 passed its reset check and `loop_ber1e-3_full` in all six of its parts (`make gate-reset-lite`, `make gate-sim-lite`), and the full netlist of the same commit passed its reset check (`make gate-reset`). Five of the lite parts passed with the kit's cell models and the scheduler's with our own models (`dv/gate/asap7_seq_models.v`), which the parts now use; the misc part passed with both. With the kit's models the scheduler's part fails in cycle 2,071 on the RTL decoders' assertions, because the kit's flops change their outputs before an RTL flop on a gated clock samples them. Of the full netlist's own parts only the RS decoder's was run, and it passed (`make gate-test-rsdecoder`, in staircase mode, so the RS decoder corrects nothing). Its window memory, store, encoder, scheduler, arrival, decoder, deframer and aligner netlists are the same files as the lite build's, so they passed in the lite parts, but with the lite glue around them. Its transmit framer, RS encoder and glue ran only in its reset check. The lite build is the one that meets the gate-level requirement here |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
