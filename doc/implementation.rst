@@ -248,6 +248,18 @@ assembled netlist timed as one design):
      - 472,235
      - +41
      - 0
+   * - Full, this release, every unit with the present constraints
+     - 2,843,753
+     - 418,440
+     - 472,727
+     - -181
+     - -16,832
+   * - Lite (``rtl/dsn_fec_lite_syn.f``), this release
+     - 2,522,448
+     - 380,215
+     - 428,878
+     - -173
+     - -13,520
    * - Full, commit 6103fff
      - 2,831,490
      - 418,296
@@ -280,7 +292,31 @@ from the runs below where their elaboration matched. Its worst paths are the
 sequencer's group budget (``u_issue.budget_q``, +41 ps), then the store lanes
 from the aligner's ``out_frame`` register (+230 ps).
 
-The second line is the RTL of commit 6103fff with the present constraints.
+The second and third lines are ``make synth`` and ``make synth-lite`` on
+commit f2c6353, the RTL of the first line, with every unit synthesized under
+the present constraints. The store, the scheduler, the component decoder,
+the aligner and the arrival unit therefore carry their border budgets. The
+lite run built all nine of its units, and the full run took from it every
+unit whose elaboration matched and built the transmit framer and both RS
+codecs again. Both miss, the full build by 181 ps at 426 endpoints and the
+lite build by 173 ps at 345. Every failing endpoint is in the store lanes, a
+``stale_q`` register (409 in the full build, 331 in the lite build) or the
+enable of a set's clock gate (17 and 14), and every failing path starts at
+the aligner's ``out_frame`` register. The worst one leaves the aligner on
+``word_o`` (412 ps, an unbuffered net of 55 loads), runs through the
+scheduler's position arithmetic to ``col_slot_o`` (1,944 ps, 33 loads) and
+through the store's column-slot fan-out (nets of 48, 242 and 256 loads) into
+``g_lane[12].u_lane.stale_q[73]`` at 3,224 ps. The path crosses two unit
+borders in one cycle. The scheduler alone gives ``col_slot_o`` +190 ps from
+``word_i`` with its 560 ps budget, and the store alone gives the same
+registers +1,128 ps from ``col_slot_i`` with the common budget, because
+there its input has no driver and takes no time to reach the lanes. The
+first line, which meets, was assembled from older netlists of these units.
+Once the units were built, the glue and the assembly of the lite build
+took 7 minutes with a peak of 3.2 GB, and those of the full build, with its
+transmit framer, 10 minutes with a peak of 3.5 GB.
+
+The fourth line is the RTL of commit 6103fff with the present constraints.
 It misses by 18 ps at 28 endpoints, and their slacks add up to the total.
 Every one of them is a ``gather_mask`` register of one flip-combining unit
 of the window memory (``g_bank[3].g_half[0].u_rmw``), on the path from the
@@ -294,7 +330,7 @@ same unit and of ``g_bank[8].g_half[1]`` (+10 to +18 ps). The decode core
 scheduler and both RS codecs were synthesized in that run, and the other
 units were taken from earlier runs whose elaboration, script, constraints
 and libraries matched. An earlier report of this line gave 115 failing
-endpoints, which was a miscount. The fourth line is the run before the
+endpoints, which was a miscount. The sixth line is the run before the
 receive changes (the correction counters, early departure in the arrival
 cycle, the protection rule and the framer's lead). It met with +136 ps,
 its worst path from the aligner's ``out_frame`` register into the
@@ -302,7 +338,7 @@ scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
 component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
 macros, and 19,012 cells of the top's own logic.
 
-The third line is ``make synth`` on commit ed91241, which is 6103fff with
+The fifth line is ``make synth`` on commit ed91241, which is 6103fff with
 the window memory's flip-combining change (see Failing paths). The window
 memory was taken from its own unit run on that RTL and every other unit
 from the run of the first line. The whole top then meets with +24 ps and
@@ -742,7 +778,9 @@ unit netlists that its ``units.txt`` names. The cells are the ASAP7 RVT
 models and ``empty.v`` of the flow scripts' platform (``verilog/stdcell``),
 and the macros are the models in ``rtl/macros``. The cells run without their
 timing, so this checks the function and the reset of the netlist, not its
-timing. Like ``make pnr``, it is not part of CI. It fails on an unknown
+timing. ``make gate-sim-lite`` and ``make gate-reset-lite`` run the same on
+the netlist of ``make synth-lite`` in ``build/syn_lite/dsn_fec``. Like
+``make pnr``, they are not part of CI. It fails on an unknown
 control output after reset, a failing test, a run without its pass line, and
 a missing netlist, unit netlist or cell model file.
 
@@ -769,12 +807,20 @@ fails when no receive client word has come out. On the RTL
 The top-level test is the C++ testbench of ``dv/tb``, built as for
 ``make test-top-sim`` but without the queue probe (``TB_NO_SCOPE_TABLE``),
 which reads internal scopes that a netlist does not have. It runs
-``GATE_TEST``, by default ``loop_ber0_full`` (30 frames from the client
-through the transmitter and the line into the receiver at one word a cycle,
-with every client word compared with the model). One testbench build of the
-whole netlist would need about 20 GB by the estimate below, more than our
-shared 24 GB machine can give one job, so the test runs once for each of
-seven parts (``GATE_PARTS``). A part takes the glue
+``GATE_TEST``, by default ``loop_ber1e-3_full``. That is 30 frames from the
+client through the transmitter and a line with a BER of 10⁻³ into the
+receiver at one word a cycle, with every client word compared with the
+model, so the component decoders correct errors in it. The runs on older
+netlists below took ``loop_ber0_full``, the default then, in which nothing
+is corrected. One testbench build of the
+whole netlist would need about 20 GB by the estimate below (about 18 GB for
+the 2.5 million cells of the lite build), more than our shared 24 GB machine
+can give one job, so the test runs once for each of seven parts
+(``GATE_PARTS``). The lite build has six, because it has no RS codecs. Its
+``misc`` part has no RS encoder and it has no ``rsdecoder`` part. With
+``GATE_CONFIG=lite`` the RTL units of a part come from
+``rtl/dsn_fec_lite_syn.f`` with ``DSN_LITE`` defined, and the testbench is
+built for the lite build. A part takes the glue
 netlist, the netlists of its own units and the RTL of the other units, and
 every unit netlist is in exactly one part. A unit built from RTL gets the
 parameters that the top gives it (``SYN_PARAMS_NAME``, so
@@ -783,6 +829,119 @@ build folder, because the glue netlist instantiates it without parameters.
 ``GATE_RTL_ROOT`` names the tree whose RTL fills the parts, which must be
 the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
 ``GATE_ROOT`` can point at a netlist that another tree made.
+
+The netlists of commit f2c6353 (the second and third lines of the
+whole-top table) are the ones of this tree. Each part ran
+``loop_ber1e-3_full`` with seed 1 for 10,743 cycles, with the RTL of the
+same commit in the units outside the part. In every part that passed, the
+line flipped 3,955 bits and the receiver gave 6,632 client words equal to
+the model in data and flags, 6,255 of them inside the latency check at
+2,553 cycles. Of the 472 payload bits in error, 457 came in the warm-up and
+15 in the last five blocks, which the test leaves out, and none in the
+2,380 words between, so the decoders corrected every error they were given
+there. The machine ran at a load of about 25 on 8 cores, with two of these
+jobs at a time. Builds give the time of the whole build and the peak of its
+first step, and peaks are resident memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Build
+     - Run
+     - Result
+   * - Reset check, lite (``make gate-reset-lite``)
+     - Whole lite top (2,522,448 cells)
+     - 382 s and 3.9 GB with the run
+     - 5,068 cycles
+     - Pass. Every control output known from the end of reset to cycle
+       5,068, ID read as 0xD5EC0100, 4,764 line words looped back and 1,243
+       receive client words
+   * - Reset check, full (``make gate-reset``)
+     - Whole full top (2,843,753 cells)
+     - 313 s and 4.1 GB with the run
+     - 5,068 cycles
+     - Pass. As above, with 4,759 line words and 1,238 receive client words
+   * - Lite part ``misc`` (``make gate-test-misc GATE_CONFIG=lite``)
+     - Sixteen component decoders, transmit framer, deframer and aligner
+       (326,897 cells)
+     - 167 s, 1.9 GB
+     - 17 cycles/s, 0.6 GB
+     - Pass
+   * - Lite part ``arrival``
+     - Arrival syndromes (272,776 cells)
+     - 176 s, 2.3 GB
+     - 14 cycles/s, 0.7 GB
+     - Pass
+   * - Lite part ``encoder``
+     - Staircase encoder (231,946 cells)
+     - 134 s, 2.3 GB
+     - 19 cycles/s, 0.7 GB
+     - Pass
+   * - Lite part ``memory``
+     - Window memory (378,529 cells)
+     - 147 s, 2.9 GB
+     - 28 cycles/s, 1.2 GB
+     - Pass
+   * - Lite part ``scheduler``, with the kit's cell models
+     - Window scheduler (512,802 cells)
+     - 257 s, 4.6 GB
+     - 2,072 cycles
+     - Fail, a testbench fault (see below). Assertions of the RTL decoders
+       failed in cycle 2,071 and the run stopped
+   * - Lite part ``scheduler``, with our cell models
+     - Window scheduler
+     - 285 s, 4.3 GB
+     - 474 cycles/s, 2.1 GB
+     - Pass
+   * - Lite part ``store``
+     - Syndrome store (796,426 cells)
+     - 148 s, 6.2 GB
+     - 30 cycles/s, 4.3 GB
+     - Pass
+   * - Lite part ``misc`` again, with our cell models
+     - as above
+     - 66 s, 1.7 GB
+     - 64 cycles/s, 0.5 GB
+     - Pass
+   * - Full part ``rsdecoder`` (``make gate-test-rsdecoder``), with our
+       cell models
+     - RS decoder (267,373 cells)
+     - 72 s, 2.2 GB
+     - 68 cycles/s, 0.6 GB
+     - Pass. 10,748 cycles, the rest as in the lite parts. The test runs in
+       staircase mode, so the RS decoder corrects nothing in it
+
+The scheduler's part first failed. In cycle 2,071 the assertions of twelve
+of the sixteen RTL decoders in that part failed together (``latency_a``,
+``tag_a``, ``flips_packed_a`` and four others) and the run stopped. The
+decoders run on the clock gates of the decode core, which are cells of the
+glue netlist, and in this part they took their requests from the netlist of
+the scheduler. The kit's flop models are tables whose outputs change in the
+active region, while an RTL flop's output changes in the NBA region. With no
+cell delays, the gated clock rises a step after the main clock, so a decoder
+flop took the scheduler's new request instead of the one it was meant to
+take. In the other parts the scheduler was RTL, so its requests changed late
+enough, and at BER 0, the test of the older runs, the decoders never got a
+request, so the fault did not show there. The testbench builds now take our
+own models of the five sequential cells in the netlists
+(``dv/gate/asap7_seq_models.v``), whose flops update like RTL flops and
+whose clock gate is the cell's latch and AND, and with them the scheduler's
+part passes. The reset check keeps the kit's models. The ``arrival``,
+``encoder``, ``memory`` and ``store`` parts above ran with the kit's models,
+before the change, and the ``misc`` part passed with both. A first run of
+the full build's ``rsdecoder`` part with the kit's models was stopped
+unfinished to free a slot for the scheduler's second run.
+
+The lite parts were started with ``make gate-test-NAME`` and the variables
+of ``make gate-sim-lite``, two at a time, which is what
+``make gate-sim-lite`` runs one after another. In both reset checks the
+control outputs were already known at the first sample in reset. The full netlist takes
+every unit but the transmit framer and the RS codecs from the lite run, as
+the same files, so the lite parts of the window memory, store, encoder,
+scheduler, arrival unit, decoders, deframer and aligner also ran those unit
+netlists of the full build, though with the lite glue around them.
 
 The netlist of commit 6103fff (the first line of the whole-top table) was
 simulated as far as the shared machine's memory allowed. Every run that was
@@ -837,8 +996,8 @@ decoder, so the units outside each part were built from that RTL. The unit
 netlists inside each part are those of commit 6103fff, and no port of any
 unit changed in between, so the mix builds and runs as one design. The
 netlist of commit 6103fff has therefore passed three of the seven
-parts, and its reset from an unknown state has not been checked. The reset check of the
-earlier netlist, below, is the last one that finished.
+parts, and its reset from an unknown state has not been checked. The reset
+checks of this tree's netlists, above, replace it.
 
 The runs below took an earlier netlist of the full build (2,745,442 cells),
 made from the tree of commit 368b8b0,
@@ -921,8 +1080,7 @@ synthesized again from that change (``make synth-unit-dsn_rx_aligner``) and
 the glue and the other ten unit netlists of the run above, the reset check
 passes: every control output is known in every cycle from the end of reset
 to cycle 1,068, and ID reads 0xD5EC0100 (``make gate-reset``, 190 s,
-3.9 GB). The netlist of the present tree as a whole, whose other units have
-changed since, has not been simulated.
+3.9 GB).
 
 The RTL run also showed two assertions failing from an unknown start, though
 the design was right in both cases. ``gate_holds_a`` of ``dsn_store_lane``
@@ -990,7 +1148,12 @@ What was not run
   from one such run on commit 6103fff, in which the store, the scheduler and
   both RS codecs were synthesized again and every other unit's netlist was
   taken from an earlier run whose elaboration matched.
-- The lite netlist was not simulated at gate level.
+- The whole lite netlist was not built into one testbench, because by the
+  estimate above it needs about 18 GB, so the top-level test ran on it in
+  six parts. Unit netlists meet each other only in the reset check, which
+  runs the whole netlist with the kit's cell models and checks only that the
+  control outputs are known, so a race like the one of the scheduler's part
+  between two netlist units on different clocks would not show there.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
 - The whole top was not assembled again (``make synth``) from the netlists
