@@ -7,6 +7,11 @@ package dsn_fec_pkg;
     int unsigned field_degree;    // m of GF(2^m) for the component code
     int unsigned t;               // correctable errors per component
     int unsigned lanes;           // component decoders, also store lanes
+    int unsigned word_width;      // bits of a line word
+    int unsigned frame_rows;      // rows of a frame
+    int unsigned row_slots;       // block rows (slots) in a frame row
+    int unsigned mf_frames;       // frames of a multiframe
+    int unsigned word_gap;        // fewest cycles from one valid word to the next
     bit          rs_enable;       // RS(255,239) codec built in
     bit          err_ins_enable;  // transmit error inserter built in
   } dsn_cfg_t;
@@ -16,6 +21,11 @@ package dsn_fec_pkg;
       field_degree: 10,
       t: 3,
       lanes: 16,
+      word_width: 512,
+      frame_rows: 4,
+      row_slots: 64,
+      mf_frames: 255,
+      word_gap: 1,
       rs_enable: 1'b1,
       err_ins_enable: 1'b1
   };
@@ -25,6 +35,11 @@ package dsn_fec_pkg;
       field_degree: 10,
       t: 3,
       lanes: 16,
+      word_width: 512,
+      frame_rows: 4,
+      row_slots: 64,
+      mf_frames: 255,
+      word_gap: 1,
       rs_enable: 1'b0,
       err_ins_enable: 1'b0
   };
@@ -35,6 +50,11 @@ package dsn_fec_pkg;
       field_degree: 5,
       t: 2,
       lanes: 4,
+      word_width: 16,
+      frame_rows: 16,
+      row_slots: 1,
+      mf_frames: 8,
+      word_gap: 8,
       rs_enable: 1'b0,
       err_ins_enable: 1'b0
   };
@@ -69,6 +89,132 @@ package dsn_fec_pkg;
 
   function automatic int unsigned groups_per_set(dsn_cfg_t cfg);
     return (cfg.block_size + cfg.lanes - 1) / cfg.lanes;
+  endfunction
+
+  // Line layout. Frame rows hold row_slots block rows each, and a row slot keeps its
+  // information bits ahead of its parity in the row, so slot s of a frame row has information
+  // bits s * info .. s * info + info - 1 and parity bits after every slot's information.
+  function automatic int unsigned frame_slots(dsn_cfg_t cfg);
+    return cfg.frame_rows * cfg.row_slots;
+  endfunction
+
+  function automatic int unsigned frame_words(dsn_cfg_t cfg);
+    return frame_slots(cfg) * cfg.block_size / cfg.word_width;
+  endfunction
+
+  function automatic int unsigned mf_blocks(dsn_cfg_t cfg);
+    return cfg.mf_frames * frame_slots(cfg) / cfg.block_size;
+  endfunction
+
+  function automatic int unsigned block_words(dsn_cfg_t cfg);
+    return cfg.block_size * cfg.block_size / cfg.word_width;
+  endfunction
+
+  // Frame bit of bit `column` of frame slot `slot`. Row slots are a power of two, so the
+  // divide and remainder are a shift and a mask.
+  function automatic int unsigned slot_bit_place(dsn_cfg_t cfg, int unsigned slot,
+                                                 int unsigned column);
+    int unsigned frame_row;
+    int unsigned slot_in_row;
+    int unsigned row_bits;
+    frame_row   = slot >> $clog2(cfg.row_slots);
+    slot_in_row = slot & (cfg.row_slots - 1);
+    row_bits    = cfg.row_slots * cfg.block_size;
+    if (column < row_info_bits(cfg)) begin
+      return frame_row * row_bits + slot_in_row * row_info_bits(cfg) + column;
+    end
+    return frame_row * row_bits + cfg.row_slots * row_info_bits(cfg)
+        + slot_in_row * state_width(cfg) + column - row_info_bits(cfg);
+  endfunction
+
+  // Multiframe word that holds row 0 of block b, with the first block of the next
+  // multiframe as b = mf_blocks
+  function automatic int unsigned block_start_word(dsn_cfg_t cfg, int unsigned block);
+    int unsigned slot;
+    slot = block * cfg.block_size;
+    return slot / frame_slots(cfg) * frame_words(cfg)
+        + slot_bit_place(cfg, slot % frame_slots(cfg), 0) / cfg.word_width;
+  endfunction
+
+  // Frames whose first word address the scheduler keeps, enough for a window and a block on
+  // either side
+  function automatic int unsigned frame_bases(dsn_cfg_t cfg);
+    return (cfg.mf_frames < 16) ? cfg.mf_frames : 16;
+  endfunction
+
+  // Window schedule, in cycles. A period is shortest at word_gap cycles a word, and the
+  // margins behind T_SCHED and T_ISSUE cover the decoder and router pipelines, which do
+  // not scale with the block.
+  function automatic int unsigned period_min(dsn_cfg_t cfg);
+    int unsigned shortest;
+    shortest = block_start_word(cfg, 1) - block_start_word(cfg, 0);
+    for (int unsigned block = 1; block < mf_blocks(cfg); block++) begin
+      if (block_start_word(cfg, block + 1) - block_start_word(cfg, block) < shortest) begin
+        shortest = block_start_word(cfg, block + 1) - block_start_word(cfg, block);
+      end
+    end
+    return shortest * cfg.word_gap;
+  endfunction
+
+  function automatic int unsigned t_sched(dsn_cfg_t cfg);
+    return period_min(cfg) - 8;
+  endfunction
+
+  function automatic int unsigned t_issue(dsn_cfg_t cfg);
+    return t_sched(cfg) - 64;
+  endfunction
+
+  function automatic int unsigned c_wait(dsn_cfg_t cfg);
+    return 4 * groups_per_set(cfg);
+  endfunction
+
+  function automatic int unsigned g_max(dsn_cfg_t cfg);
+    return 12 * groups_per_set(cfg);
+  endfunction
+
+  function automatic int unsigned f_lead(dsn_cfg_t cfg);
+    return 6;
+  endfunction
+
+  function automatic int unsigned t_stop(dsn_cfg_t cfg);
+    return 1 << $clog2(period_min(cfg) / 2);
+  endfunction
+
+  function automatic int unsigned latency_default(dsn_cfg_t cfg);
+    return 5 * block_words(cfg) * cfg.word_gap + 1;
+  endfunction
+
+  function automatic int unsigned latency_min(dsn_cfg_t cfg);
+    return 1 << $clog2(2 * period_min(cfg));
+  endfunction
+
+  function automatic int unsigned latency_width(dsn_cfg_t cfg);
+    return $clog2(latency_default(cfg)) + 1;
+  endfunction
+
+  function automatic int unsigned win_rows(dsn_cfg_t cfg);
+    return (2 * block_words(cfg) < 256) ? 2 * block_words(cfg) : 256;
+  endfunction
+
+  function automatic int unsigned win_words(dsn_cfg_t cfg);
+    return (5 * block_words(cfg) + win_rows(cfg) - 1) / win_rows(cfg) * win_rows(cfg);
+  endfunction
+
+  // Queues of the decode core, the same at every size
+  function automatic int unsigned upd_ports(dsn_cfg_t cfg);
+    return 4;
+  endfunction
+
+  function automatic int unsigned near_depth(dsn_cfg_t cfg);
+    return 16;
+  endfunction
+
+  function automatic int unsigned arriving_depth(dsn_cfg_t cfg);
+    return 32;
+  endfunction
+
+  function automatic int unsigned outstanding(dsn_cfg_t cfg);
+    return 32;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
@@ -125,18 +271,18 @@ package dsn_fec_pkg;
   localparam int unsigned WIN_ROWS = 256;
   localparam int unsigned WIN_WORDS = WIN_BANKS * WIN_ROWS;
   localparam int unsigned WIN_ADDR_W = $clog2(WIN_WORDS);
-  localparam int unsigned LATENCY_W = 13;
-  localparam int unsigned LATENCY_DEFAULT = 2541;
-  localparam int unsigned LATENCY_MIN = 1024;
+  localparam int unsigned LATENCY_W = latency_width(DSN_CFG);
+  localparam int unsigned LATENCY_DEFAULT = latency_default(DSN_CFG);
+  localparam int unsigned LATENCY_MIN = latency_min(DSN_CFG);
 
   // Receive delay outside the window: aligner 7 cycles, deframer 5
   localparam int unsigned D_RX = 12;
 
   // Window schedule
-  localparam int unsigned T_SCHED = 496;
-  localparam int unsigned T_ISSUE = 432;
-  localparam int unsigned C_WAIT = 128;
-  localparam int unsigned G_MAX = 384;
+  localparam int unsigned T_SCHED = t_sched(DSN_CFG);
+  localparam int unsigned T_ISSUE = t_issue(DSN_CFG);
+  localparam int unsigned C_WAIT = c_wait(DSN_CFG);
+  localparam int unsigned G_MAX = g_max(DSN_CFG);
   localparam int unsigned PASSES_DEFAULT = 4;
   localparam int unsigned VETO_PASSES_DEFAULT = 2;
   localparam int unsigned WORD_BIT_W = $clog2(WORD_W);
