@@ -14,11 +14,11 @@ TOP        := dsn_fec
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt
 SLANG_LINT     := $(SLANG) --top $(TOP) -Wextra -Werror
 
-.PHONY: all lint lint-full lint-lite test coverage elab clean
+.PHONY: all lint lint-full lint-lite lint-formal test coverage elab clean
 
 all: lint test
 
-lint: lint-full lint-lite
+lint: lint-full lint-lite lint-formal
 
 lint-full:
 	$(VERILATOR_LINT) -f $(RTL_F)
@@ -27,6 +27,14 @@ lint-full:
 lint-lite:
 	$(VERILATOR_LINT) +define+DSN_LITE -f $(RTL_LITE_F)
 	$(SLANG_LINT) -D DSN_LITE -f $(RTL_LITE_F)
+
+# The decode core at the formal size (DSN_CFG_FORMAL), through its wrapper
+FORMAL_CORE_TOP := dsn_sc_decode_core_formal
+
+lint-formal:
+	$(VERILATOR) --lint-only -Wall --top-module $(FORMAL_CORE_TOP) rtl/lint.vlt $(CORE_RTL) \
+	  dv/formal/$(FORMAL_CORE_TOP).sv
+	$(SLANG) --top $(FORMAL_CORE_TOP) -Wextra -Werror $(CORE_RTL) dv/formal/$(FORMAL_CORE_TOP).sv
 
 # Sub-makes join the job pool of a parallel make (make -jN), so that builds and test runs
 # share its slots, and take -jN of their own otherwise

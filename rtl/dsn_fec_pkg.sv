@@ -123,8 +123,13 @@ package dsn_fec_pkg;
     if (column < row_info_bits(cfg)) begin
       return frame_row * row_bits + slot_in_row * row_info_bits(cfg) + column;
     end
-    return frame_row * row_bits + cfg.row_slots * row_info_bits(cfg)
-        + slot_in_row * state_width(cfg) + column - row_info_bits(cfg);
+    return frame_row * row_bits + cfg.row_slots * row_info_bits(
+        cfg
+    ) + slot_in_row * state_width(
+        cfg
+    ) + column - row_info_bits(
+        cfg
+    );
   endfunction
 
   // Multiframe word that holds row 0 of block b, with the first block of the next
@@ -132,8 +137,13 @@ package dsn_fec_pkg;
   function automatic int unsigned block_start_word(dsn_cfg_t cfg, int unsigned block);
     int unsigned slot;
     slot = block * cfg.block_size;
-    return slot / frame_slots(cfg) * frame_words(cfg)
-        + slot_bit_place(cfg, slot % frame_slots(cfg), 0) / cfg.word_width;
+    return slot / frame_slots(
+        cfg
+    ) * frame_words(
+        cfg
+    ) + slot_bit_place(
+        cfg, slot % frame_slots(cfg), 0
+    ) / cfg.word_width;
   endfunction
 
   // Frames whose first word address the scheduler keeps, enough for a window and a block on
@@ -417,24 +427,6 @@ package dsn_fec_pkg;
     logic [BCH_T-1:0]                 flip_valid;
     logic [BCH_T-1:0][COMP_POS_W-1:0] flip_position;
   } bch_resp_t;
-
-  // Frame position of bit `column` of row slot `slot` (0 to 255) of a frame
-  function automatic logic [WORD_INDEX_W+WORD_BIT_W-1:0] slot_bit_position(logic [7:0] slot,
-                                                                           logic [8:0] column);
-    logic [ 1:0] frame_row;
-    logic [ 5:0] slot_in_row;
-    logic [16:0] bit_in_frame;
-    frame_row   = slot[7:6];
-    slot_in_row = slot[5:0];
-    if (32'(column) < SLOT_INFO_BITS) begin
-      bit_in_frame = 17'(frame_row) * 17'(ROW_BITS) + 17'(slot_in_row) * 17'(SLOT_INFO_BITS)
-          + 17'(column);
-    end else begin
-      bit_in_frame = 17'(frame_row) * 17'(ROW_BITS) + 17'(INFO_BITS)
-          + 17'(slot_in_row) * 17'(SLOT_PARITY_BITS) + 17'(32'(column) - SLOT_INFO_BITS);
-    end
-    return bit_in_frame;
-  endfunction
 
   // Register fields to the datapaths, raw, each unit shadows its own
   typedef struct packed {

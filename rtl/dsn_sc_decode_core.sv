@@ -11,7 +11,15 @@ module dsn_sc_decode_core #(
     parameter type blk_event_t = dsn_fec_pkg::blk_event_t,
     parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t,
     parameter type req_t = dsn_fec_pkg::bch_req_t,
-    parameter type resp_t = dsn_fec_pkg::bch_resp_t
+    parameter type resp_t = dsn_fec_pkg::bch_resp_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG),
+    localparam int unsigned FLIPS_PER_COMP = CFG.t,
+    localparam int unsigned GROUP_FLIPS = LANES * FLIPS_PER_COMP,
+    localparam int unsigned LATENCY_W = dsn_fec_pkg::latency_width(CFG)
 ) (
     input  logic                                       clk,
     // Assertions sample the reset synchronously through disable iff, which is intended.
@@ -23,10 +31,10 @@ module dsn_sc_decode_core #(
     input  row_syn_t   [dsn_fec_pkg::ARRIVAL_ROWS-1:0] row_syn_i,
     input  col_load_t                                  col_load_i,
     input  blk_event_t                                 complete_i,
-    input  logic       [   dsn_fec_pkg::LATENCY_W-1:0] latency_i,
+    input  logic       [                LATENCY_W-1:0] latency_i,
     input  logic       [                          3:0] passes_i,
     input  logic       [                          3:0] veto_passes_i,
-    output flip_t      [  dsn_fec_pkg::FLIP_GROUP-1:0] flip_o,
+    output flip_t      [              GROUP_FLIPS-1:0] flip_o,
     output logic                                       flip_valid_o,
     input  logic                                       flip_ready_i,
     input  logic                                       flips_idle_i,
@@ -39,9 +47,17 @@ module dsn_sc_decode_core #(
   import dsn_fec_pkg::*;
   import dsn_sched_pkg::*;
 
-  localparam int unsigned OUTSTANDING = 32;
-  localparam int unsigned NEAR_DEPTH = 16;
-  localparam int unsigned ARRIVING_DEPTH = 32;
+  localparam int unsigned OUTSTANDING = outstanding(CFG);
+  localparam int unsigned NEAR_DEPTH = near_depth(CFG);
+  localparam int unsigned ARRIVING_DEPTH = arriving_depth(CFG);
+
+  // One XOR update of a store entry inside a lane, at this size
+  typedef struct packed {
+    logic               valid;
+    slot_t              slot;
+    logic [GROUP_W-1:0] entry;
+    logic [STATE_W-1:0] value;
+  } store_upd_t;
 
   // Store and scheduler
   slot_t      [   TAGS-1:0]                tag_slot;

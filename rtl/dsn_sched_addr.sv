@@ -6,22 +6,40 @@ module dsn_sched_addr #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned DEPTH = 8,
     parameter type flip_t = dsn_fec_pkg::flip_t,
-    parameter type result_t = dsn_sched_pkg::group_result_t
+    parameter type result_t = dsn_sched_pkg::group_result_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned LANE_W = $clog2(LANES),
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned COMP_W = $clog2(COMPS),
+    localparam int unsigned BLOCK_SIZE = CFG.block_size,
+    localparam int unsigned FLIPS_PER_COMP = CFG.t,
+    localparam int unsigned GROUP_FLIPS = LANES * FLIPS_PER_COMP,
+    localparam int unsigned BLOCK_ROW_W = $clog2(BLOCK_SIZE),
+    localparam int unsigned SIGMA_W = $clog2(dsn_fec_pkg::frame_slots(CFG)),
+    localparam int unsigned FRAME_INDEX_W = $clog2(CFG.mf_frames),
+    localparam int unsigned MF_FRAMES = CFG.mf_frames,
+    localparam int unsigned FRAME_BASES = dsn_fec_pkg::frame_bases(CFG),
+    localparam int unsigned BASE_W = $clog2(FRAME_BASES),
+    localparam int unsigned WORD_INDEX_W = $clog2(dsn_fec_pkg::frame_words(CFG)),
+    localparam int unsigned WORD_BIT_W = $clog2(CFG.word_width),
+    localparam int unsigned WIN_WORDS = dsn_fec_pkg::win_words(CFG),
+    localparam int unsigned WIN_ADDR_W = $clog2(WIN_WORDS)
 ) (
-    input  logic                                                                  clk,
-    input  logic                                                                  rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // The mapper reads the flips, the block and the group of a result only.
     // verilator lint_off UNUSEDSIGNAL
-    input  result_t                                                               result_i,
+    input  result_t                                              result_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic    [    dsn_sched_pkg::TAGS-1:0][dsn_fec_pkg::FRAME_INDEX_W-1:0] rec_frame_i,
-    input  logic    [    dsn_sched_pkg::TAGS-1:0][                           7:0] rec_sigma_i,
-    input  logic    [                       15:0][   dsn_fec_pkg::WIN_ADDR_W-1:0] frame_base_i,
-    output flip_t   [dsn_fec_pkg::FLIP_GROUP-1:0]                                 flip_o,
-    output logic                                                                  flip_valid_o,
-    input  logic                                                                  flip_ready_i,
-    output logic                                                                  done_o,
-    output logic                                                                  empty_o
+    input  logic    [dsn_sched_pkg::TAGS-1:0][FRAME_INDEX_W-1:0] rec_frame_i,
+    input  logic    [dsn_sched_pkg::TAGS-1:0][      SIGMA_W-1:0] rec_sigma_i,
+    input  logic    [        FRAME_BASES-1:0][   WIN_ADDR_W-1:0] frame_base_i,
+    output flip_t   [        GROUP_FLIPS-1:0]                    flip_o,
+    output logic                                                 flip_valid_o,
+    input  logic                                                 flip_ready_i,
+    output logic                                                 done_o,
+    output logic                                                 empty_o
 );
 
   import dsn_fec_pkg::*;
@@ -32,15 +50,15 @@ module dsn_sched_addr #(
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned POS_W = WORD_INDEX_W + WORD_BIT_W;
 
-  if (FLIPS != FLIP_GROUP || (DEPTH & (DEPTH - 1)) != 0 || CFG.lanes != LANES) begin : g_check
-    $error("dsn_sched_addr is built for 48 flips a group");
+  if ((DEPTH & (DEPTH - 1)) != 0) begin : g_check
+    $error("dsn_sched_addr depth must be a power of two");
   end
 
   typedef struct packed {
     logic                     valid;
     logic [FRAME_INDEX_W-1:0] frame;
-    logic [7:0]               sigma;
-    logic [8:0]               column;
+    logic [SIGMA_W-1:0]       sigma;
+    logic [BLOCK_ROW_W-1:0]   column;
   } place_t;
 
   // Stage 1: frame and slot of every flip
@@ -61,26 +79,26 @@ module dsn_sched_addr #(
         logic [ COMP_POS_W-1:0] position;
         logic [     COMP_W-1:0] component;
         tag_t                   block;
-        logic [            8:0] row;
-        logic [            9:0] slot;
+        logic [BLOCK_ROW_W-1:0] row;
+        logic [    SIGMA_W+1:0] slot;
         logic [FRAME_INDEX_W:0] frame;
         position  = result_i.flip_position[lane][flip];
         component = {result_i.group, LANE_W'(lane)};
         if (position < COMP_POS_W'(BLOCK_SIZE)) begin
           block = result_i.tag - tag_t'(32'd1);
-          row   = position[8:0];
+          row   = position[BLOCK_ROW_W-1:0];
           place_q[lane*FLIPS_PER_COMP+flip].column <= component;
         end else begin
           block = result_i.tag;
           row   = component;
-          place_q[lane*FLIPS_PER_COMP+flip].column <= 9'(position - COMP_POS_W'(BLOCK_SIZE));
+          place_q[lane*FLIPS_PER_COMP+flip].column <= BLOCK_ROW_W'(position - COMP_POS_W'(BLOCK_SIZE));
         end
-        slot  = 10'(rec_sigma_i[block]) + 10'(row);
-        frame = (FRAME_INDEX_W + 1)'(rec_frame_i[block]) + (FRAME_INDEX_W + 1)'(slot[9:8]);
+        slot = (SIGMA_W + 2)'(rec_sigma_i[block]) + (SIGMA_W + 2)'(row);
+        frame = (FRAME_INDEX_W + 1)'(rec_frame_i[block]) + (FRAME_INDEX_W + 1)'(slot[SIGMA_W+1:SIGMA_W]);
         if (frame >= (FRAME_INDEX_W + 1)'(MF_FRAMES)) frame -= (FRAME_INDEX_W + 1)'(MF_FRAMES);
         place_q[lane*FLIPS_PER_COMP+flip].valid <= result_i.flip_valid[lane][flip];
         place_q[lane*FLIPS_PER_COMP+flip].frame <= frame[FRAME_INDEX_W-1:0];
-        place_q[lane*FLIPS_PER_COMP+flip].sigma <= slot[7:0];
+        place_q[lane*FLIPS_PER_COMP+flip].sigma <= slot[SIGMA_W-1:0];
       end
     end
   end
@@ -92,8 +110,8 @@ module dsn_sched_addr #(
     for (int unsigned flip = 0; flip < FLIPS; flip++) begin
       logic [   POS_W-1:0] position;
       logic [WIN_ADDR_W:0] address;
-      position = slot_bit_position(place_q[flip].sigma, place_q[flip].column);
-      address = (WIN_ADDR_W + 1)'(frame_base_i[place_q[flip].frame[3:0]])
+      position = POS_W'(slot_bit_place(CFG, 32'(place_q[flip].sigma), 32'(place_q[flip].column)));
+      address = (WIN_ADDR_W + 1)'(frame_base_i[place_q[flip].frame[BASE_W-1:0]])
           + (WIN_ADDR_W + 1)'(position[POS_W-1:WORD_BIT_W]);
       if (address >= (WIN_ADDR_W + 1)'(WIN_WORDS)) address -= (WIN_ADDR_W + 1)'(WIN_WORDS);
       mapped[flip].valid = place_q[flip].valid;

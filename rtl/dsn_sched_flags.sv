@@ -8,20 +8,25 @@
 // that was already sent, which then stays settled only if its rows were clean.
 module dsn_sched_flags #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
-    parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t
+    parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned BLOCK_SIZE = CFG.block_size,
+    localparam int unsigned BLOCK_W = $clog2(dsn_fec_pkg::mf_blocks(CFG))
 ) (
     input logic clk,
     input logic rst_n,
     input logic request_i,
     input dsn_sched_pkg::tag_t tag_i,
-    input logic [6:0] block_i,
+    input logic [BLOCK_W-1:0] block_i,
     input dsn_sched_pkg::slot_t slot_i,
     input logic mapped_i,
     input logic decoded_i,
     input logic chain_i,
     input logic stopped_i,
     input logic revoke_i,
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][COMPS-1:0] comp_nonzero_i,
     output blk_flags_t flags_o,
     output logic [9:0] uncorr_rows_o
 );
@@ -29,15 +34,10 @@ module dsn_sched_flags #(
   import dsn_fec_pkg::*;
   import dsn_sched_pkg::*;
 
-  localparam int unsigned CHUNKS = 16;
+  // Rows are counted in 16 chunks, or in pairs in a smaller set
+  localparam int unsigned CHUNKS = (COMPS >= 32) ? 16 : COMPS / 2;
   localparam int unsigned CHUNK_W = COMPS / CHUNKS;
   localparam int unsigned PART_W = $clog2(CHUNK_W + 1);
-
-  if (CFG.block_size != BLOCK_SIZE) begin : g_size_check
-    $error("dsn_sched_flags is built for 510-bit blocks");
-  end
-
-  localparam int unsigned BLOCK_W = 7;
 
   // Stage 1: take the flags
   logic                  valid_q;

@@ -5,12 +5,19 @@
 // nonzero component are skipped, the G_MAX budget ends the sequence, and issue stops at
 // s + T_ISSUE.
 module dsn_sched_issue #(
-    // Kept for the common parameter list, the sequencer has no size of its own.
-    // verilator lint_off UNUSEDPARAM
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned OUTSTANDING = 8,
-    parameter type ctx_t = dsn_sched_pkg::issue_ctx_t
+    parameter type ctx_t = dsn_sched_pkg::issue_ctx_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned LANE_W = $clog2(LANES),
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned BLOCK_W = $clog2(dsn_fec_pkg::mf_blocks(CFG)),
+    localparam int unsigned G_MAX = dsn_fec_pkg::g_max(CFG),
+    localparam int unsigned C_WAIT = dsn_fec_pkg::c_wait(CFG),
+    localparam int unsigned T_ISSUE = dsn_fec_pkg::t_issue(CFG),
+    localparam int unsigned T_SCHED = dsn_fec_pkg::t_sched(CFG),
+    localparam int unsigned FLAGS_LEAD = dsn_fec_pkg::f_lead(CFG)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +31,7 @@ module dsn_sched_issue #(
     input logic [3:0] veto_passes_i,
     // blocks
     input logic [dsn_sched_pkg::TAGS-1:0] rec_valid_i,
-    input logic [dsn_sched_pkg::TAGS-1:0][6:0] rec_block_i,
+    input logic [dsn_sched_pkg::TAGS-1:0][BLOCK_W-1:0] rec_block_i,
     input logic [dsn_sched_pkg::TAGS-1:0] rec_protected_i,
     input logic [dsn_sched_pkg::TAGS-1:0] rec_sound_i,
     input logic [dsn_sched_pkg::TAGS-1:0] rec_chain_i,
@@ -35,8 +42,8 @@ module dsn_sched_issue #(
     input dsn_sched_pkg::slot_t [dsn_sched_pkg::TAGS-1:0] tag_slot_i,
     input logic [dsn_sched_pkg::TAGS-1:0] tag_mapped_i,
     // store
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_nonzero_i,
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_active_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] group_nonzero_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] group_active_i,
     input logic [dsn_sched_pkg::SLOTS-1:0] slot_busy_i,
     // results
     input logic own_done_i,
@@ -64,7 +71,8 @@ module dsn_sched_issue #(
   localparam int unsigned BUDGET_W = $clog2(G_MAX + 1);
   localparam int unsigned SETTLE_W = 2;
   localparam int unsigned ORDER_W = 3;
-  localparam int unsigned BLOCK_W = 7;
+  localparam int unsigned ISSUE_COUNT_W = DEC_TAG_W - LANE_W;
+  localparam logic [GROUPS-1:0] FIRST_GROUP = 1;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -318,9 +326,9 @@ module dsn_sched_issue #(
     end
   end
 
-  logic [11:0] issue_count_q;
-  logic        abort;
-  logic        start_now;
+  logic [ISSUE_COUNT_W-1:0] issue_count_q;
+  logic                     abort;
+  logic                     start_now;
 
   assign start_now = (period_start_i || restart_q) && state_q == SEQ_IDLE && !flush_i;
 
@@ -366,7 +374,7 @@ module dsn_sched_issue #(
     end else begin
       overrun_o <= 1'b0;
       capture_o <= 1'b0;
-      if (issue_now) issue_count_q <= issue_count_q + 12'd1;
+      if (issue_now) issue_count_q <= issue_count_q + ISSUE_COUNT_W'(32'd1);
 
       if (abort) begin
         restart_q <= period_start_i && !flush_i;
@@ -472,7 +480,7 @@ module dsn_sched_issue #(
               mask_q[group_pick] <= 1'b0;
               budget_q <= budget_now;
               // last group of the set: on to the next one at once
-              if ((mask_q & (mask_q - 32'd1)) == '0) begin
+              if ((mask_q & (mask_q - FIRST_GROUP)) == '0) begin
                 order_q <= order_q + ORDER_W'(32'd1);
                 if (next_ready) begin
                   mask_q    <= load_fits ? load_active : load_nonzero;

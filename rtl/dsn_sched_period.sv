@@ -1,8 +1,9 @@
 // Period and block tracking of the staircase window.
-// Block starts and completions are found from each word's MFAS and word index: frame f holds
-// block row (256 f) mod 510 at its first slot, so a block starts only in frame 0 and in odd
-// frames. Each block gets a record by its tag and a store slot, is frozen at period starts by
-// age or departure time, and has its row flags requested exactly once. A block also records
+// Block starts and completions are found from each word's MFAS and word index. In the line
+// frame, frame f holds block row (256 f) mod 510 at its first slot, so a block starts only in
+// frame 0 and in odd frames, and in the small layout every frame is one block. Each block gets
+// a record by its tag and a store slot, is frozen at period starts by age or departure time,
+// and has its row flags requested exactly once. A block also records
 // whether the line stopped between its first word and its departure, which takes its
 // protection away, and a block whose flags went out before such a stop gets a second request
 // at its departure that revokes them.
@@ -10,7 +11,22 @@ module dsn_sched_period #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
     parameter type col_load_t = dsn_fec_pkg::col_load_t,
-    parameter type blk_event_t = dsn_fec_pkg::blk_event_t
+    parameter type blk_event_t = dsn_fec_pkg::blk_event_t,
+    localparam int unsigned BLOCK_SIZE = CFG.block_size,
+    localparam int unsigned BLOCK_W = $clog2(dsn_fec_pkg::mf_blocks(CFG)),
+    localparam int unsigned SIGMA_W = $clog2(dsn_fec_pkg::frame_slots(CFG)),
+    localparam int unsigned FRAME_INDEX_W = $clog2(CFG.mf_frames),
+    localparam int unsigned MF_FRAMES = CFG.mf_frames,
+    localparam int unsigned FRAME_BASES = dsn_fec_pkg::frame_bases(CFG),
+    localparam int unsigned BASE_W = $clog2(FRAME_BASES),
+    localparam int unsigned WORD_INDEX_W = $clog2(dsn_fec_pkg::frame_words(CFG)),
+    localparam int unsigned WORD_BIT_W = $clog2(CFG.word_width),
+    localparam int unsigned WIN_WORDS = dsn_fec_pkg::win_words(CFG),
+    localparam int unsigned WIN_ADDR_W = $clog2(WIN_WORDS),
+    localparam int unsigned LATENCY_W = dsn_fec_pkg::latency_width(CFG),
+    localparam int unsigned T_SCHED = dsn_fec_pkg::t_sched(CFG),
+    localparam int unsigned T_STOP = dsn_fec_pkg::t_stop(CFG),
+    localparam int unsigned FLAGS_LEAD = dsn_fec_pkg::f_lead(CFG)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +36,7 @@ module dsn_sched_period #(
     input blk_event_t complete_i,
     input col_load_t col_load_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [dsn_fec_pkg::LATENCY_W-1:0] latency_i,
+    input logic [LATENCY_W-1:0] latency_i,
     output dsn_sched_pkg::cycle_t cycle_o,
     // period start, after freezing
     output logic period_start_o,
@@ -29,7 +45,7 @@ module dsn_sched_period #(
     output logic flush_o,
     // block records by tag
     output logic [dsn_sched_pkg::TAGS-1:0] rec_valid_o,
-    output logic [dsn_sched_pkg::TAGS-1:0][6:0] rec_block_o,
+    output logic [dsn_sched_pkg::TAGS-1:0][BLOCK_W-1:0] rec_block_o,
     output logic [dsn_sched_pkg::TAGS-1:0] rec_protected_o,
     output logic [dsn_sched_pkg::TAGS-1:0] rec_sound_o,
     output logic [dsn_sched_pkg::TAGS-1:0] rec_chain_o,
@@ -37,8 +53,8 @@ module dsn_sched_period #(
     output logic [dsn_sched_pkg::TAGS-1:0] rec_complete_o,
     output dsn_sched_pkg::cycle_t [dsn_sched_pkg::TAGS-1:0] rec_complete_cycle_o,
     output logic [dsn_sched_pkg::TAGS-1:0] rec_loaded_o,
-    output logic [dsn_sched_pkg::TAGS-1:0][dsn_fec_pkg::FRAME_INDEX_W-1:0] rec_frame_o,
-    output logic [dsn_sched_pkg::TAGS-1:0][7:0] rec_sigma_o,
+    output logic [dsn_sched_pkg::TAGS-1:0][FRAME_INDEX_W-1:0] rec_frame_o,
+    output logic [dsn_sched_pkg::TAGS-1:0][SIGMA_W-1:0] rec_sigma_o,
     // slots
     output dsn_sched_pkg::slot_t [dsn_sched_pkg::TAGS-1:0] tag_slot_o,
     output logic [dsn_sched_pkg::TAGS-1:0] tag_mapped_o,
@@ -48,14 +64,14 @@ module dsn_sched_period #(
     output logic col_valid_o,
     output dsn_sched_pkg::slot_t col_slot_o,
     // frames
-    output logic [15:0][dsn_fec_pkg::WIN_ADDR_W-1:0] frame_base_o,
+    output logic [FRAME_BASES-1:0][WIN_ADDR_W-1:0] frame_base_o,
     // row flags requests
     output logic flag_valid_o,
     output dsn_sched_pkg::tag_t flag_tag_o,
     output dsn_sched_pkg::slot_t flag_slot_o,
     output logic flag_mapped_o,
     output logic flag_decoded_o,
-    output logic [6:0] flag_block_o,
+    output logic [BLOCK_W-1:0] flag_block_o,
     output logic flag_chain_o,
     output logic flag_stopped_o,
     output logic flag_revoke_o
@@ -64,13 +80,20 @@ module dsn_sched_period #(
   import dsn_fec_pkg::*;
   import dsn_sched_pkg::*;
 
-  localparam int unsigned BLOCK_W = 7;
   localparam int unsigned POS_W = WORD_INDEX_W + WORD_BIT_W;
   localparam int unsigned LAST_FRAME = MF_FRAMES - 1;
   localparam int unsigned LAST_ROW = BLOCK_SIZE - 1;
+  localparam int unsigned LAST_BLOCK = dsn_fec_pkg::mf_blocks(CFG) - 1;
 
-  if (CFG.block_size != BLOCK_SIZE) begin : g_size_check
-    $error("dsn_sched_period is built for 510-bit blocks");
+  localparam int unsigned FRAME_SLOTS = dsn_fec_pkg::frame_slots(CFG);
+
+  // The block starts of a frame are worked out in closed form for the two layouts below
+  localparam bit ONE_BLOCK_FRAME = FRAME_SLOTS == BLOCK_SIZE;
+  localparam bit LINE_FRAME = 2 * FRAME_SLOTS == BLOCK_SIZE + 2 && FRAME_SLOTS == 256
+      && MF_FRAMES == 255;
+
+  if (!ONE_BLOCK_FRAME && !LINE_FRAME) begin : g_layout_check
+    $error("dsn_sched_period has no block starts for this frame layout");
   end
 
   // Cycle counter
@@ -111,8 +134,8 @@ module dsn_sched_period #(
   logic                     word_locked;
   logic                     frame_has_start;
   logic                     frame_has_complete;
-  logic [              7:0] start_sigma;
-  logic [              7:0] complete_sigma;
+  logic [      SIGMA_W-1:0] start_sigma;
+  logic [      SIGMA_W-1:0] complete_sigma;
   logic [      BLOCK_W-1:0] start_block;
   logic [      BLOCK_W-1:0] complete_block;
   // The bit inside the word does not matter, only the word index.
@@ -126,16 +149,39 @@ module dsn_sched_period #(
   assign frame       = word_i.frame_index;
   assign word_locked = word_i.valid && word_i.mf_locked;
 
+  // Lock gained in mid-block. The block has no start word in lock, so it gets a record that
+  // is never whole. Without it the deframer would flag its words with the flags of an older
+  // block that had the same tag. In the line frame the first word of frame f > 0 lies in
+  // block f div 2. Frame 0 starts a new block, and its words ahead of the start word hold
+  // overhead only.
+  logic [BLOCK_W-1:0] partial_block;
+
+  if (LINE_FRAME) begin : g_line_frame
+    always_comb begin
+      frame_has_start = frame == '0 || frame[0];
+      frame_has_complete = frame[0] || frame == FRAME_INDEX_W'(LAST_FRAME);
+      start_sigma = (frame == '0) ? 8'd0 : 8'd255 - frame;
+      start_block = (frame == '0) ? '0 : BLOCK_W'((frame + FRAME_INDEX_W'(32'd1)) >> 1);
+      complete_sigma = (frame == FRAME_INDEX_W'(LAST_FRAME)) ? 8'd255 : 8'd254 - frame;
+      complete_block     = (frame == FRAME_INDEX_W'(LAST_FRAME)) ? BLOCK_W'(LAST_BLOCK)
+          : BLOCK_W'(frame >> 1);
+      partial_block = BLOCK_W'(frame >> 1);
+    end
+  end else begin : g_block_frame
+    always_comb begin
+      frame_has_start    = 1'b1;
+      frame_has_complete = 1'b1;
+      start_sigma        = '0;
+      start_block        = frame;
+      complete_sigma     = SIGMA_W'(LAST_ROW);
+      complete_block     = frame;
+      partial_block      = frame;
+    end
+  end
+
   always_comb begin
-    frame_has_start = frame == '0 || frame[0];
-    frame_has_complete = frame[0] || frame == FRAME_INDEX_W'(LAST_FRAME);
-    start_sigma = (frame == '0) ? 8'd0 : 8'd255 - frame;
-    start_block = (frame == '0) ? '0 : BLOCK_W'((frame + FRAME_INDEX_W'(32'd1)) >> 1);
-    complete_sigma = (frame == FRAME_INDEX_W'(LAST_FRAME)) ? 8'd255 : 8'd254 - frame;
-    complete_block     = (frame == FRAME_INDEX_W'(LAST_FRAME)) ? BLOCK_W'(BLOCKS_PER_MF - 1)
-        : BLOCK_W'(frame >> 1);
-    start_position = slot_bit_position(start_sigma, 9'd0);
-    complete_position = slot_bit_position(complete_sigma, 9'(LAST_ROW));
+    start_position = POS_W'(slot_bit_place(CFG, 32'(start_sigma), 0));
+    complete_position = POS_W'(slot_bit_place(CFG, 32'(complete_sigma), LAST_ROW));
     start_event        = word_locked && frame_has_start
         && word_i.word_index == start_position[POS_W-1:WORD_BIT_W];
     complete_event     = word_locked && frame_has_complete
@@ -147,20 +193,14 @@ module dsn_sched_period #(
   assign start_tag    = tag_t'(start_block);
   assign complete_tag = tag_t'(complete_block);
 
-  // Lock gained in mid-block. The block has no start word in lock, so it gets a record that
-  // is never whole. Without it the deframer would flag its words with the flags of an older
-  // block that had the same tag. The first word of frame f > 0 lies in block f div 2. Frame
-  // 0 starts a new block, and its words ahead of the start word hold overhead only.
-  logic               partial_event;
-  logic [BLOCK_W-1:0] partial_block;
-  tag_t               partial_tag;
+  logic partial_event;
+  tag_t partial_tag;
 
-  assign partial_block = BLOCK_W'(frame >> 1);
-  assign partial_tag   = tag_t'(partial_block);
+  assign partial_tag = tag_t'(partial_block);
 
   // Frame bases
-  logic [          15:0][WIN_ADDR_W-1:0] frame_base_q;
-  logic [WIN_ADDR_W-1:0]                 word_base;
+  logic [FRAME_BASES-1:0][WIN_ADDR_W-1:0] frame_base_q;
+  logic [ WIN_ADDR_W-1:0]                 word_base;
 
   always_comb begin
     if (word_i.addr >= WIN_ADDR_W'(word_i.word_index)) begin
@@ -172,7 +212,7 @@ module dsn_sched_period #(
 
   always_ff @(posedge clk) begin
     if (word_locked) begin
-      frame_base_q[frame[3:0]] <= word_base;
+      frame_base_q[frame[BASE_W-1:0]] <= word_base;
     end
   end
 
@@ -195,7 +235,7 @@ module dsn_sched_period #(
   cycle_t    [TAGS-1:0]                    complete_cycle_q;
   cycle_t    [TAGS-1:0]                    depart_cycle_q;
   logic      [TAGS-1:0][FRAME_INDEX_W-1:0] frame_q;
-  logic      [TAGS-1:0][              7:0] sigma_q;
+  logic      [TAGS-1:0][      SIGMA_W-1:0] sigma_q;
 
   // Mode of the previous locked word marks a chain start
   fec_mode_e                               last_mode_q;

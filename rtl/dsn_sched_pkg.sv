@@ -7,15 +7,11 @@ package dsn_sched_pkg;
   localparam int unsigned SLOTS = 5;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned LANES = 16;
-  localparam int unsigned LANE_W = 4;
   localparam int unsigned GROUPS = 32;
-  localparam int unsigned GROUP_W = 5;
-  localparam int unsigned COMPS = LANES * GROUPS;
-  localparam int unsigned COMP_W = 9;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned TAGS = 1 << BLOCK_TAG_W;
-  localparam int unsigned UPD_PORTS = 4;
+  localparam int unsigned UPD_PORTS = upd_ports(DSN_CFG);
   localparam int unsigned FLIPS_PER_COMP = BCH_T;
-  localparam int unsigned GROUP_FLIPS = LANES * FLIPS_PER_COMP;
 
   // Time
   localparam int unsigned CYCLE_W = 16;
@@ -23,10 +19,6 @@ package dsn_sched_pkg;
 
   // Store flags settle one cycle after the last write
   localparam int unsigned SETTLE = 1;
-  // Row flags are started this many cycles before a departure
-  localparam int unsigned FLAGS_LEAD = 6;
-  // Cycles in a row without an arriving word after which the line is stopped
-  localparam int unsigned T_STOP = 256;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BLOCK_TAG_W-1:0] tag_t;
@@ -71,41 +63,36 @@ package dsn_sched_pkg;
     logic [DEC_TAG_W-1:0] dec_tag;
   } issue_ctx_t;
 
-  // State of one bit at a component position (0 to 1019)
-  function automatic logic [STATE_W-1:0] position_state(int unsigned position);
+  // State of one bit at a component position, for any configuration. The state holds S1, S3
+  // and so on from bit 0 up, then P0 and P1.
+  function automatic logic [STATE_W-1:0] position_state(dsn_cfg_t cfg, int unsigned position);
     logic [STATE_W-1:0] state;
+    int unsigned degree;
+    int unsigned order;
     int unsigned exponent;
-    state = '0;
-    if (position < 1018) begin
-      exponent = 1017 - position;
-      state[9:0] = dsn_gf_tables_pkg::GF10_ALOG[exponent%1023];
-      state[19:10] = dsn_gf_tables_pkg::GF10_ALOG[(3*exponent)%1023];
-      state[29:20] = dsn_gf_tables_pkg::GF10_ALOG[(5*exponent)%1023];
+    logic [9:0] element;
+    degree = cfg.field_degree;
+    order  = (1 << degree) - 1;
+    state  = '0;
+    if (position < bch_len(cfg)) begin
+      exponent = bch_len(cfg) - 1 - position;
+      for (int unsigned i = 0; i < cfg.t; i++) begin
+        if (degree == 10) begin
+          element = dsn_gf_tables_pkg::GF10_ALOG[((2*i+1)*exponent)%order];
+        end else begin
+          element = 10'(dsn_gf_tables_pkg::GF5_ALOG[((2*i+1)*exponent)%order]);
+        end
+        for (int unsigned b = 0; b < 10; b++) begin
+          if (b < degree) state[i*degree+b] = element[b];
+        end
+      end
     end
-    if (position < BLOCK_SIZE || position == 1018) begin
-      state[30] = 1'b1;
+    if (position < cfg.block_size || position == bch_len(cfg)) begin
+      state[syn_width(cfg)] = 1'b1;
     end else begin
-      state[31] = 1'b1;
+      state[syn_width(cfg)+1] = 1'b1;
     end
     return state;
-  endfunction
-
-  // Crossing delta into set j+1 of a row-half flip of component c
-  function automatic logic [COMPS-1:0][STATE_W-1:0] row_delta_table();
-    logic [COMPS-1:0][STATE_W-1:0] table_out;
-    for (int unsigned c = 0; c < COMPS; c++) begin
-      table_out[c] = (c < BLOCK_SIZE) ? position_state(c) : '0;
-    end
-    return table_out;
-  endfunction
-
-  // Crossing delta into set j-1 of a column-half flip of component c
-  function automatic logic [COMPS-1:0][STATE_W-1:0] col_delta_table();
-    logic [COMPS-1:0][STATE_W-1:0] table_out;
-    for (int unsigned c = 0; c < COMPS; c++) begin
-      table_out[c] = (c < BLOCK_SIZE) ? position_state(BLOCK_SIZE + c) : '0;
-    end
-    return table_out;
   endfunction
 
   // Slot after and before, modulo five

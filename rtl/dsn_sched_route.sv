@@ -9,7 +9,17 @@ module dsn_sched_route #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned DEPTH = 8,
     parameter type upd_t = dsn_sched_pkg::store_upd_t,
-    parameter type result_t = dsn_sched_pkg::group_result_t
+    parameter type result_t = dsn_sched_pkg::group_result_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned LANE_W = $clog2(LANES),
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned COMP_W = $clog2(COMPS),
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG),
+    localparam int unsigned BLOCK_SIZE = CFG.block_size,
+    localparam int unsigned FLIPS_PER_COMP = CFG.t,
+    localparam int unsigned GROUP_FLIPS = LANES * FLIPS_PER_COMP
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +27,9 @@ module dsn_sched_route #(
     // verilator lint_off UNUSEDSIGNAL
     input result_t result_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::FLIPS_PER_COMP-1:0] offered_i,
-    output upd_t [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
-    input logic [dsn_sched_pkg::LANES-1:0] lane_ready_i,
+    input logic [LANES-1:0][FLIPS_PER_COMP-1:0] offered_i,
+    output upd_t [LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
+    input logic [LANES-1:0] lane_ready_i,
     output logic done_o,
     output dsn_sched_pkg::slot_t done_prev_o,
     output dsn_sched_pkg::slot_t done_next_o,
@@ -38,11 +48,26 @@ module dsn_sched_route #(
   localparam int unsigned PORT_W = $clog2(UPD_PORTS);
   localparam int unsigned WAVE_W = COUNT_W - PORT_W;
   localparam int unsigned UPD_W = $bits(upd_t);
-  localparam logic [COMPS-1:0][STATE_W-1:0] ROW_DELTA = row_delta_table();
-  localparam logic [COMPS-1:0][STATE_W-1:0] COL_DELTA = col_delta_table();
 
-  if ((DEPTH & (DEPTH - 1)) != 0 || CFG.lanes != LANES || (UPD_PORTS & (UPD_PORTS - 1)) != 0)
-  begin : g_depth_check
+  // Crossing deltas by decoding component, into set j+1 for a row-half flip (offset 0) and
+  // into set j-1 for a column-half flip (offset BLOCK_SIZE)
+  function automatic logic [COMPS-1:0][STATE_W-1:0] delta_table(int unsigned offset);
+    logic [COMPS-1:0][STATE_W-1:0] table_out;
+    // A smaller state leaves the top bits of the position state unused.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [dsn_fec_pkg::STATE_W-1:0] state;
+    // verilator lint_on UNUSEDSIGNAL
+    for (int unsigned c = 0; c < COMPS; c++) begin
+      state = position_state(CFG, offset + c);
+      table_out[c] = (c < BLOCK_SIZE) ? state[STATE_W-1:0] : '0;
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [COMPS-1:0][STATE_W-1:0] ROW_DELTA = delta_table(0);
+  localparam logic [COMPS-1:0][STATE_W-1:0] COL_DELTA = delta_table(BLOCK_SIZE);
+
+  if ((DEPTH & (DEPTH - 1)) != 0 || (UPD_PORTS & (UPD_PORTS - 1)) != 0) begin : g_depth_check
     $error("dsn_sched_route depth and port count must be powers of two");
   end
 
@@ -81,8 +106,8 @@ module dsn_sched_route #(
   // follow the flips that the decoders offer, and the vetoes only clear valid bits. A vetoed
   // flip leaves its port empty for one wave. A flip's rank is a popcount of pairwise lane
   // compares, so no count runs through the flips in order. A row position p lands on entry
-  // p - 510, whose low bits are those of p + 2, so both targets are formed beside the half
-  // compare.
+  // p - BLOCK_SIZE, whose low bits are those of p + ROW_OFFSET (2 at full size), so both
+  // targets are formed beside the half compare.
   localparam int unsigned ROW_OFFSET = (1 << COMP_W) - BLOCK_SIZE;
 
   entry_t incoming;
@@ -102,7 +127,7 @@ module dsn_sched_route #(
       for (int unsigned flip = 0; flip < FLIPS_PER_COMP; flip++) begin
         int unsigned index;
         // verilator lint_off UNUSEDSIGNAL
-        // Targets are below 510, so the top position bits only set the half.
+        // Targets are below the block size, so the top position bits only set the half.
         logic [COMP_POS_W-1:0] position;
         // verilator lint_on UNUSEDSIGNAL
         logic column_half;

@@ -7,17 +7,25 @@ module dsn_sched_veto #(
     parameter type resp_t = dsn_fec_pkg::bch_resp_t,
     parameter type ctx_t = dsn_sched_pkg::issue_ctx_t,
     parameter type upd_t = dsn_sched_pkg::store_upd_t,
-    parameter type result_t = dsn_sched_pkg::group_result_t
+    parameter type result_t = dsn_sched_pkg::group_result_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned COMP_W = $clog2(COMPS),
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG),
+    localparam int unsigned BLOCK_SIZE = CFG.block_size,
+    localparam int unsigned FLIPS_PER_COMP = CFG.t
 ) (
     input logic clk,
     input logic rst_n,
-    input resp_t [dsn_sched_pkg::LANES-1:0] resp_i,
+    input resp_t [LANES-1:0] resp_i,
     input ctx_t ctx_i,
-    input logic [dsn_sched_pkg::LANES-1:0][dsn_fec_pkg::STATE_W-1:0] state_i,
+    input logic [LANES-1:0][STATE_W-1:0] state_i,
     input logic capture_i,
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
-    output upd_t [dsn_sched_pkg::LANES-1:0] own_o,
-    output logic [dsn_sched_pkg::LANES-1:0] fail_o,
+    input logic [dsn_sched_pkg::SLOTS-1:0][COMPS-1:0] comp_nonzero_i,
+    output upd_t [LANES-1:0] own_o,
+    output logic [LANES-1:0] fail_o,
     output logic own_done_o,
     output dsn_sched_pkg::slot_t own_slot_o,
     output result_t result_o
@@ -28,8 +36,8 @@ module dsn_sched_veto #(
 
   localparam int unsigned FLIPS = FLIPS_PER_COMP;
 
-  if (CFG.t != FLIPS) begin : g_t_check
-    $error("dsn_sched_veto is built for t = 3");
+  if (FLIPS > BCH_T) begin : g_t_check
+    $error("dsn_sched_veto needs t flips in a response");
   end
 
   // Nonzero flags at the pass start
@@ -69,7 +77,7 @@ module dsn_sched_veto #(
       for (int unsigned flip = 0; flip < FLIPS; flip++) begin
         logic [COMP_POS_W-1:0] position;
         // verilator lint_off UNUSEDSIGNAL
-        // A row position is below 510, so its top bits are zero.
+        // A row position is below the block size, so its top bits are zero.
         logic [COMP_POS_W-1:0] row_position;
         // verilator lint_on UNUSEDSIGNAL
         position = resp_q[lane].flip_position[flip];
@@ -85,7 +93,7 @@ module dsn_sched_veto #(
         end
       end
       accepted[lane]   = ctx_q.valid && corrected && !veto;
-      flip_valid[lane] = accepted[lane] ? resp_q[lane].flip_valid : '0;
+      flip_valid[lane] = accepted[lane] ? resp_q[lane].flip_valid[FLIPS-1:0] : '0;
     end
   end
 
@@ -146,7 +154,7 @@ module dsn_sched_veto #(
     result_o.accepted   = accepted;
     result_o.flip_valid = flip_valid;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      result_o.flip_position[lane] = resp_q[lane].flip_position;
+      result_o.flip_position[lane] = resp_q[lane].flip_position[FLIPS-1:0];
     end
   end
 
@@ -154,12 +162,12 @@ module dsn_sched_veto #(
   // State that a set of flips explains
   function automatic logic [STATE_W-1:0] flips_state(logic [FLIPS-1:0] valid,
                                                      logic [FLIPS-1:0][COMP_POS_W-1:0] position);
-    logic [STATE_W-1:0] state;
+    logic [dsn_fec_pkg::STATE_W-1:0] state;
     state = '0;
     for (int unsigned flip = 0; flip < FLIPS; flip++) begin
-      if (valid[flip]) state ^= position_state(32'(position[flip]));
+      if (valid[flip]) state ^= position_state(CFG, 32'(position[flip]));
     end
-    return state;
+    return state[STATE_W-1:0];
   endfunction
 
   logic assert_flips_clear;
@@ -169,7 +177,7 @@ module dsn_sched_veto #(
     assert_tags_match  = 1'b1;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (accepted[lane] && flips_state(
-              resp_q[lane].flip_valid, resp_q[lane].flip_position
+              resp_q[lane].flip_valid[FLIPS-1:0], resp_q[lane].flip_position[FLIPS-1:0]
           ) != state_q[lane]) begin
         assert_flips_clear = 1'b0;
       end

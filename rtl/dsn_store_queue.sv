@@ -7,7 +7,9 @@ module dsn_store_queue #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned DEPTH = 16,
     parameter int unsigned MARGIN = 2,
-    parameter type upd_t = dsn_sched_pkg::store_upd_t
+    parameter type upd_t = dsn_sched_pkg::store_upd_t,
+    localparam int unsigned GROUP_W = $clog2(dsn_fec_pkg::groups_per_set(CFG)),
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG)
 ) (
     input  logic                                clk,
     input  logic                                rst_n,

@@ -12,14 +12,29 @@ module dsn_window_scheduler #(
     parameter type flip_t = dsn_fec_pkg::flip_t,
     parameter type req_t = dsn_fec_pkg::bch_req_t,
     parameter type resp_t = dsn_fec_pkg::bch_resp_t,
-    parameter type upd_t = dsn_sched_pkg::store_upd_t
+    parameter type upd_t = dsn_sched_pkg::store_upd_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
+    localparam int unsigned GROUP_W = $clog2(GROUPS),
+    localparam int unsigned COMPS = LANES * GROUPS,
+    localparam int unsigned STATE_W = dsn_fec_pkg::state_width(CFG),
+    localparam int unsigned SYN_W = dsn_fec_pkg::syn_width(CFG),
+    localparam int unsigned FLIPS_PER_COMP = CFG.t,
+    localparam int unsigned GROUP_FLIPS = LANES * FLIPS_PER_COMP,
+    localparam int unsigned BLOCK_W = $clog2(dsn_fec_pkg::mf_blocks(CFG)),
+    localparam int unsigned SIGMA_W = $clog2(dsn_fec_pkg::frame_slots(CFG)),
+    localparam int unsigned FRAME_INDEX_W = $clog2(CFG.mf_frames),
+    localparam int unsigned FRAME_BASES = dsn_fec_pkg::frame_bases(CFG),
+    localparam int unsigned WIN_ADDR_W = $clog2(dsn_fec_pkg::win_words(CFG)),
+    localparam int unsigned LATENCY_W = dsn_fec_pkg::latency_width(CFG),
+    localparam int unsigned T_SCHED = dsn_fec_pkg::t_sched(CFG)
 ) (
     input logic clk,
     input logic rst_n,
     input rx_word_t word_i,
     input blk_event_t complete_i,
     input col_load_t col_load_i,
-    input logic [dsn_fec_pkg::LATENCY_W-1:0] latency_i,
+    input logic [LATENCY_W-1:0] latency_i,
     input logic [3:0] passes_i,
     input logic [3:0] veto_passes_i,
     // store
@@ -29,25 +44,25 @@ module dsn_window_scheduler #(
     output dsn_sched_pkg::slot_t col_slot_o,
     output logic clear_valid_o,
     output dsn_sched_pkg::slot_t clear_slot_o,
-    output upd_t [dsn_sched_pkg::LANES-1:0] own_o,
-    output logic [dsn_sched_pkg::LANES-1:0] fail_o,
-    output upd_t [dsn_sched_pkg::LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
+    output upd_t [LANES-1:0] own_o,
+    output logic [LANES-1:0] fail_o,
+    output upd_t [LANES-1:0][dsn_sched_pkg::UPD_PORTS-1:0] upd_o,
     output dsn_sched_pkg::slot_t arriving_slot_o,
-    input logic [dsn_sched_pkg::LANES-1:0] lane_ready_i,
+    input logic [LANES-1:0] lane_ready_i,
     output dsn_sched_pkg::slot_t read_slot_o,
-    output logic [dsn_sched_pkg::GROUP_W-1:0] read_entry_o,
-    input logic [dsn_sched_pkg::LANES-1:0][dsn_fec_pkg::STATE_W-1:0] read_state_i,
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_nonzero_i,
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::GROUPS-1:0] group_active_i,
-    input logic [dsn_sched_pkg::SLOTS-1:0][dsn_sched_pkg::COMPS-1:0] comp_nonzero_i,
+    output logic [GROUP_W-1:0] read_entry_o,
+    input logic [LANES-1:0][STATE_W-1:0] read_state_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] group_nonzero_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][GROUPS-1:0] group_active_i,
+    input logic [dsn_sched_pkg::SLOTS-1:0][COMPS-1:0] comp_nonzero_i,
     input logic [dsn_sched_pkg::SLOTS-1:0] slot_busy_i,
     input logic queues_empty_i,
     // decoders
-    output req_t [dsn_sched_pkg::LANES-1:0] req_o,
-    input resp_t [dsn_sched_pkg::LANES-1:0] resp_i,
+    output req_t [LANES-1:0] req_o,
+    input resp_t [LANES-1:0] resp_i,
     output logic dec_enable_o,
     // window memory
-    output flip_t [dsn_fec_pkg::FLIP_GROUP-1:0] flip_o,
+    output flip_t [GROUP_FLIPS-1:0] flip_o,
     output logic flip_valid_o,
     input logic flip_ready_i,
     input logic flips_idle_i,
@@ -60,33 +75,65 @@ module dsn_window_scheduler #(
   import dsn_fec_pkg::*;
   import dsn_sched_pkg::*;
 
+  // Decoded group as the result stage passes it on, at this size
+  typedef struct packed {
+    logic                                                 valid;
+    slot_t                                                slot;           // set j
+    slot_t                                                prev_slot;      // set j-1
+    slot_t                                                next_slot;      // set j+1
+    logic                                                 has_prev;
+    logic                                                 has_next;
+    tag_t                                                 tag;            // block j
+    logic [GROUP_W-1:0]                                   group;
+    logic [LANES-1:0]                                     accepted;
+    logic [LANES-1:0][FLIPS_PER_COMP-1:0]                 flip_valid;
+    logic [LANES-1:0][FLIPS_PER_COMP-1:0][COMP_POS_W-1:0] flip_position;
+  } group_result_t;
+
+  // Issue context that travels beside the decoders, at this size
+  typedef struct packed {
+    logic                 valid;
+    slot_t                slot;
+    slot_t                prev_slot;
+    slot_t                next_slot;
+    logic                 has_prev;
+    logic                 has_next;
+    tag_t                 tag;
+    logic [GROUP_W-1:0]   group;
+    logic                 col_ok;
+    logic                 row_ok;
+    logic                 veto_prev;
+    logic                 veto_next;
+    logic [DEC_TAG_W-1:0] dec_tag;
+  } issue_ctx_t;
+
   // Periods and blocks
-  cycle_t                               cycle;
-  logic                                 period_start;
-  cycle_t                               period_cycle;
-  tag_t                                 newest_tag;
-  logic                                 flush;
-  logic   [TAGS-1:0]                    rec_valid;
-  logic   [TAGS-1:0][              6:0] rec_block;
-  logic   [TAGS-1:0]                    rec_protected;
-  logic   [TAGS-1:0]                    rec_sound;
-  logic   [TAGS-1:0]                    rec_chain;
-  logic   [TAGS-1:0]                    rec_frozen;
-  logic   [TAGS-1:0]                    rec_complete;
-  cycle_t [TAGS-1:0]                    rec_complete_cycle;
-  logic   [TAGS-1:0]                    rec_loaded;
-  logic   [TAGS-1:0][FRAME_INDEX_W-1:0] rec_frame;
-  logic   [TAGS-1:0][              7:0] rec_sigma;
-  logic   [    15:0][   WIN_ADDR_W-1:0] frame_base;
-  logic                                 flag_valid;
-  tag_t                                 flag_tag;
-  slot_t                                flag_slot;
-  logic                                 flag_mapped;
-  logic                                 flag_decoded;
-  logic   [     6:0]                    flag_block;
-  logic                                 flag_chain;
-  logic                                 flag_stopped;
-  logic                                 flag_revoke;
+  cycle_t                                      cycle;
+  logic                                        period_start;
+  cycle_t                                      period_cycle;
+  tag_t                                        newest_tag;
+  logic                                        flush;
+  logic   [       TAGS-1:0]                    rec_valid;
+  logic   [       TAGS-1:0][      BLOCK_W-1:0] rec_block;
+  logic   [       TAGS-1:0]                    rec_protected;
+  logic   [       TAGS-1:0]                    rec_sound;
+  logic   [       TAGS-1:0]                    rec_chain;
+  logic   [       TAGS-1:0]                    rec_frozen;
+  logic   [       TAGS-1:0]                    rec_complete;
+  cycle_t [       TAGS-1:0]                    rec_complete_cycle;
+  logic   [       TAGS-1:0]                    rec_loaded;
+  logic   [       TAGS-1:0][FRAME_INDEX_W-1:0] rec_frame;
+  logic   [       TAGS-1:0][      SIGMA_W-1:0] rec_sigma;
+  logic   [FRAME_BASES-1:0][   WIN_ADDR_W-1:0] frame_base;
+  logic                                        flag_valid;
+  tag_t                                        flag_tag;
+  slot_t                                       flag_slot;
+  logic                                        flag_mapped;
+  logic                                        flag_decoded;
+  logic   [    BLOCK_W-1:0]                    flag_block;
+  logic                                        flag_chain;
+  logic                                        flag_stopped;
+  logic                                        flag_revoke;
 
   dsn_sched_period #(
       .CFG(CFG),
@@ -198,11 +245,11 @@ module dsn_window_scheduler #(
   // Requests in the issue cycle, the decoders capture the store read
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      req_o[lane]          = '0;
-      req_o[lane].valid    = issue.valid;
-      req_o[lane].tag      = issue.dec_tag | DEC_TAG_W'(lane);
-      req_o[lane].syndrome = read_state_i[lane][BCH_SYN_W-1:0];
-      req_o[lane].parity   = read_state_i[lane][STATE_W-1:BCH_SYN_W];
+      req_o[lane]                     = '0;
+      req_o[lane].valid               = issue.valid;
+      req_o[lane].tag                 = issue.dec_tag | DEC_TAG_W'(lane);
+      req_o[lane].syndrome[SYN_W-1:0] = read_state_i[lane][SYN_W-1:0];
+      req_o[lane].parity              = read_state_i[lane][STATE_W-1:SYN_W];
     end
   end
 
@@ -267,13 +314,14 @@ module dsn_window_scheduler #(
 
   // Crossing updates. The router ranks the flips that the decoders offer, ahead of the
   // vetoes. The ready net is forceable so that the core testbench can hold lanes back.
-  logic [LANES-1:0][BCH_T-1:0] offered;
-  logic [LANES-1:0]            lane_ready  /*verilator forceable*/;
-  logic                        route_empty;
+  logic [LANES-1:0][FLIPS_PER_COMP-1:0] offered;
+  logic [LANES-1:0]                     lane_ready  /*verilator forceable*/;
+  logic                                 route_empty;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      offered[lane] = (resp_i[lane].status == DEC_CORRECTED) ? resp_i[lane].flip_valid : '0;
+      offered[lane] = (resp_i[lane].status == DEC_CORRECTED)
+          ? resp_i[lane].flip_valid[FLIPS_PER_COMP-1:0] : '0;
     end
   end
 

@@ -1,11 +1,14 @@
 // Cover points of the result stage: every kind of veto
-module dsn_sched_veto_cover (
-    input logic                                                         clk,
-    input logic                                                         rst_n,
-    input dsn_fec_pkg::bch_resp_t [dsn_sched_pkg::LANES-1:0]            resp_q,
-    input dsn_sched_pkg::issue_ctx_t                                    ctx_q,
-    input logic [dsn_sched_pkg::COMPS-1:0]                              captured_prev,
-    input logic [dsn_sched_pkg::COMPS-1:0]                              captured_next
+module dsn_sched_veto_cover #(
+    localparam int unsigned COMPS  = dsn_sched_pkg::LANES * dsn_sched_pkg::GROUPS,
+    localparam int unsigned COMP_W = $clog2(COMPS)
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input dsn_fec_pkg::bch_resp_t    [dsn_sched_pkg::LANES-1:0] resp_q,
+    input dsn_sched_pkg::issue_ctx_t                            ctx_q,
+    input logic                      [               COMPS-1:0] captured_prev,
+    input logic                      [               COMPS-1:0] captured_next
 );
 
   import dsn_fec_pkg::*;

@@ -272,11 +272,10 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
     localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
-    // The queues hold entries and values at their full package widths
     typedef struct packed {
-      slot_t                             slot;
-      logic [dsn_sched_pkg::GROUP_W-1:0] entry;
-      logic [dsn_fec_pkg::STATE_W-1:0]   value;
+      slot_t              slot;
+      logic [GROUP_W-1:0] entry;
+      state_t             value;
     } item_t;
 
     typedef item_t [QUEUE_DEPTH-1:0] queue_t;

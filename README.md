@@ -26,7 +26,7 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the full and the lite build |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the full and the lite build, and on the decode core at the formal size (`lint-formal`) |
 | `make elab` | Synthesis elaboration checks on both builds: no latch, loop, undriven or multiply driven net, and no read past the end of an array |
 | `make formal` | SymbiYosys proofs (`dv/formal/README.rst` lists them) and their concurrent forms in two simulators |
 | `make test` | Model self-tests and cross-checks, the decoder, RS and decode-core unit benches, the top-level tests on both builds with coverage counters, and a reset and short traffic run of both builds started from unknown state in the simulator with every assertion on (`test-xstart`) |
