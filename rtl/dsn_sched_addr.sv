@@ -6,7 +6,7 @@ module dsn_sched_addr #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned DEPTH = 8,
     parameter type flip_t = dsn_fec_pkg::flip_t,
-    parameter type result_t = dsn_sched_pkg::group_result_t,
+    parameter type result_t,
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned LANE_W = $clog2(LANES),
     localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),

@@ -7,7 +7,7 @@
 module dsn_sched_issue #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned OUTSTANDING = 8,
-    parameter type ctx_t = dsn_sched_pkg::issue_ctx_t,
+    parameter type ctx_t,
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned LANE_W = $clog2(LANES),
     localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),

@@ -6,12 +6,10 @@ package dsn_sched_pkg;
   // Store geometry
   localparam int unsigned SLOTS = 5;
   localparam int unsigned SLOT_W = 3;
-  localparam int unsigned LANES = 16;
   localparam int unsigned GROUPS = 32;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned TAGS = 1 << BLOCK_TAG_W;
   localparam int unsigned UPD_PORTS = upd_ports(DSN_CFG);
-  localparam int unsigned FLIPS_PER_COMP = BCH_T;
 
   // Time
   localparam int unsigned CYCLE_W = 16;
@@ -30,38 +28,6 @@ package dsn_sched_pkg;
     logic [GROUP_W-1:0] entry;
     logic [STATE_W-1:0] value;
   } store_upd_t;
-
-  // Decoded group as the result stage passes it on
-  typedef struct packed {
-    logic                                                 valid;
-    slot_t                                                slot;           // set j
-    slot_t                                                prev_slot;      // set j-1
-    slot_t                                                next_slot;      // set j+1
-    logic                                                 has_prev;
-    logic                                                 has_next;
-    tag_t                                                 tag;            // block j
-    logic [GROUP_W-1:0]                                   group;
-    logic [LANES-1:0]                                     accepted;
-    logic [LANES-1:0][FLIPS_PER_COMP-1:0]                 flip_valid;
-    logic [LANES-1:0][FLIPS_PER_COMP-1:0][COMP_POS_W-1:0] flip_position;
-  } group_result_t;
-
-  // Issue context that travels beside the decoders
-  typedef struct packed {
-    logic                 valid;
-    slot_t                slot;
-    slot_t                prev_slot;
-    slot_t                next_slot;
-    logic                 has_prev;
-    logic                 has_next;
-    tag_t                 tag;
-    logic [GROUP_W-1:0]   group;
-    logic                 col_ok;     // flips may land in block j-1
-    logic                 row_ok;     // flips may land in block j
-    logic                 veto_prev;  // crossing veto into set j-1
-    logic                 veto_next;  // crossing veto into set j+1
-    logic [DEC_TAG_W-1:0] dec_tag;
-  } issue_ctx_t;
 
   // State of one bit at a component position, for any configuration. The state holds S1, S3
   // and so on from bit 0 up, then P0 and P1.

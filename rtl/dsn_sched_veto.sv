@@ -5,9 +5,9 @@
 module dsn_sched_veto #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type resp_t = dsn_fec_pkg::bch_resp_t,
-    parameter type ctx_t = dsn_sched_pkg::issue_ctx_t,
+    parameter type ctx_t,
     parameter type upd_t = dsn_sched_pkg::store_upd_t,
-    parameter type result_t = dsn_sched_pkg::group_result_t,
+    parameter type result_t,
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned GROUPS = dsn_fec_pkg::groups_per_set(CFG),
     localparam int unsigned GROUP_W = $clog2(GROUPS),

@@ -75,7 +75,7 @@ module dsn_window_scheduler #(
   import dsn_fec_pkg::*;
   import dsn_sched_pkg::*;
 
-  // Decoded group as the result stage passes it on, at this size
+  // Decoded group as the result stage passes it on
   typedef struct packed {
     logic                                                 valid;
     slot_t                                                slot;           // set j
@@ -90,7 +90,7 @@ module dsn_window_scheduler #(
     logic [LANES-1:0][FLIPS_PER_COMP-1:0][COMP_POS_W-1:0] flip_position;
   } group_result_t;
 
-  // Issue context that travels beside the decoders, at this size
+  // Issue context that travels beside the decoders
   typedef struct packed {
     logic                 valid;
     slot_t                slot;
@@ -100,10 +100,10 @@ module dsn_window_scheduler #(
     logic                 has_next;
     tag_t                 tag;
     logic [GROUP_W-1:0]   group;
-    logic                 col_ok;
-    logic                 row_ok;
-    logic                 veto_prev;
-    logic                 veto_next;
+    logic                 col_ok;     // flips may land in block j-1
+    logic                 row_ok;     // flips may land in block j
+    logic                 veto_prev;  // crossing veto into set j-1
+    logic                 veto_next;  // crossing veto into set j+1
     logic [DEC_TAG_W-1:0] dec_tag;
   } issue_ctx_t;
 

@@ -1,14 +1,16 @@
 // Cover points of the result stage: every kind of veto
 module dsn_sched_veto_cover #(
-    localparam int unsigned COMPS  = dsn_sched_pkg::LANES * dsn_sched_pkg::GROUPS,
+    parameter type ctx_t,
+    parameter int unsigned LANES,
+    parameter int unsigned COMPS,
     localparam int unsigned COMP_W = $clog2(COMPS)
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input dsn_fec_pkg::bch_resp_t    [dsn_sched_pkg::LANES-1:0] resp_q,
-    input dsn_sched_pkg::issue_ctx_t                            ctx_q,
-    input logic                      [               COMPS-1:0] captured_prev,
-    input logic                      [               COMPS-1:0] captured_next
+    input logic                               clk,
+    input logic                               rst_n,
+    input dsn_fec_pkg::bch_resp_t [LANES-1:0] resp_q,
+    input ctx_t                               ctx_q,
+    input logic                   [COMPS-1:0] captured_prev,
+    input logic                   [COMPS-1:0] captured_next
 );
 
   import dsn_fec_pkg::*;
@@ -66,4 +68,8 @@ module dsn_sched_veto_cover #(
 
 endmodule
 
-bind dsn_sched_veto dsn_sched_veto_cover u_cover (.*);
+bind dsn_sched_veto dsn_sched_veto_cover #(
+    .ctx_t(ctx_t),
+    .LANES(LANES),
+    .COMPS(COMPS)
+) u_cover (.*);
