@@ -26,7 +26,7 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the full and the lite build |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the full and the lite build, and on the decode core at the formal size (`lint-formal`) |
 | `make elab` | Synthesis elaboration checks on both builds: no latch, loop, undriven or multiply driven net, and no read past the end of an array |
 | `make formal` | SymbiYosys proofs (`dv/formal/README.rst` lists them) and their concurrent forms in two simulators |
 | `make test` | Model self-tests and cross-checks, the decoder, RS and decode-core unit benches, the top-level tests on both builds with coverage counters, and a reset and short traffic run of both builds started from unknown state in the simulator with every assertion on (`test-xstart`) |
@@ -107,7 +107,7 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
-| Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
+| Formal proof of the decode core | The decode core (store, scheduler and decoders) builds and lints at the formal size of the specification (`make lint-formal`), but the arrival unit, the encoder and the window memory still read the full-size frame layout, and no proof reads the whole core yet, so its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
 | Timing | Assembled from unit netlists made with this release's constraints, the whole top misses 320 MHz by 181 ps at 426 endpoints (`make synth`) and the lite build by 173 ps at 345 (`make synth-lite`), both on commit f2c6353. Every failing endpoint is a `stale_q` register or a set's clock-gate enable in the store lanes, on paths from the aligner's `out_frame` register through the aligner's `word_o`, the scheduler's position arithmetic and `col_slot_o` (1,944 ps in) and the store's column-slot fan-out (nets of up to 256 loads). The path crosses two unit borders in one cycle, and neither unit's own run shows it: the scheduler alone has +190 ps on it with its `word_i` budget, and the store alone +1,128 ps from an undriven `col_slot_i`. It has to be fixed in the RTL, and no change was made for it yet. The +41 ps of the release came from older netlists of these units made with the common port budgets. Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +94 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 158 ps on paths from `upd_i` into its near queue (`make synth-unit-dsn_syndrome_store`), through nets of up to 71 loads that synthesis leaves for layout to buffer. Its layout estimate meets with +25 ps and it has +515 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
