@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -21,6 +22,11 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 # Longest baselines first
 BENCHES = ["test-core", "test-top-full", "test-top-lite", "test-bch", "test-rs"]
 CAUGHT = {"killed", "equivalent", "waived"}
+# Processor seconds of each copy's steps
+CPU, CPU_LOCK = {}, threading.Lock()
+
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from run_parallel import Slots  # noqa: E402
 
 
 def kind(result):
@@ -85,7 +91,10 @@ def copy_tree(target):
 
 
 def run(command, cwd, log, timeout, env=None):
-    """Exit code of a command written to the log, or None after a wall-clock time-out."""
+    """Exit code of a command written to the log, or None after a wall-clock time-out.
+
+    The processor time of the command and everything it waited for is added to CPU.
+    """
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     # One thread a step, so that the steps keep to their share of the processors
@@ -97,14 +106,29 @@ def run(command, cwd, log, timeout, env=None):
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # The whole group goes, so that no simulation of the step runs on
+        # The whole group goes at the time-out, so that no simulation of the step runs on
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        seconds = usage.ru_utime + usage.ru_stime
+        with CPU_LOCK:
+            CPU[cwd.name] = CPU.get(cwd.name, 0) + seconds
+        out.write(f"{seconds:.0f} s of processor time\n")
+        if expired.is_set():
             out.write(f"wall-clock time-out after {timeout} s\n")
             return None
+        return process.returncode
+
+
+def spent(started, copy):
+    return f"{time.time() - started:.0f} s wall, {CPU.get(copy.name, 0):.0f} s processor"
 
 
 def bench(copy, log, test, timeout):
@@ -143,7 +167,7 @@ def baseline(test, timeout):
     if test[0].startswith("test-top") and state == "passed":
         missing = set(test[1]) - set(top_verdict(log, test[1])[0])
         state = f"{' '.join(sorted(missing))} did not pass" if missing else state
-    return state == "passed", f"{' '.join([test[0]] + test[1])}: {state}, {time.time() - started:.0f} s"
+    return state == "passed", f"{' '.join([test[0]] + test[1])}: {state}, {spent(started, copy)}"
 
 
 def prove(row, timeout):
@@ -167,7 +191,7 @@ def prove(row, timeout):
         if passed or code is None or "encountered an error" not in text or "not equivalent" in text:
             break
     shutil.rmtree(copy, ignore_errors=True)
-    return passed, f"proof {'passed' if passed else 'failed'} in {time.time() - started:.0f} s"
+    return passed, f"proof {'passed' if passed else 'failed'} in {spent(started, copy)}"
 
 
 def run_row(row, timeout, keep):
@@ -186,7 +210,7 @@ def run_row(row, timeout, keep):
         (copy / "build" / "rs").mkdir(parents=True, exist_ok=True)
         shutil.copy2(vectors, copy / "build" / "rs")
     state = bench(copy, log, test, timeout)
-    note = f"{time.time() - started:.0f} s"
+    note = spent(started, copy)
     if state == "failed" and test[0].startswith("test-top"):
         # Only a named test that reports its failure kills, never a crash
         failed = top_verdict(log, test[1])[1]
@@ -194,6 +218,30 @@ def run_row(row, timeout, keep):
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
     return {"failed": "killed", "passed": "survived"}.get(state, state), note, line
+
+
+def in_slot(slots, step, *args):
+    """A step run once make's job pool has a slot free for it, so that the rows share the
+    pool of a parallel make with the other CI steps."""
+    while True:
+        with CPU_LOCK:
+            slot = slots.take(0)
+        if slot is not None:
+            break
+        time.sleep(1)
+    try:
+        return step(*args)
+    finally:
+        with CPU_LOCK:
+            slots.give(slot)
+
+
+def test_seconds(bench_name, names):
+    """Seconds that the named tests took in their bench's baseline, so that the rows of
+    the longest tests start first."""
+    text = (WORK / f"baseline-{bench_name}.log").read_text(errors="replace")
+    return sum(float(found.group(1)) for name in names
+               for found in [re.search(rf"^PASS {re.escape(name)} \(([0-9.]+) s\)", text, re.M)] if found)
 
 
 def main():
@@ -232,16 +280,19 @@ def main():
         bench_name, names = split_test(row)
         tests.setdefault(bench_name, set()).update(names)
     removed, results, futures = [], {}, {}
+    slots = Slots(args.jobs)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         def start_rows(name, baseline_future):
             if baseline_future.result()[0]:
-                futures.update({row["id"]: pool.submit(run_row, row, args.timeout, args.keep)
-                                for row in chosen if split_test(row)[0] == name})
+                rows = sorted((row for row in chosen if split_test(row)[0] == name),
+                              key=lambda row: -test_seconds(name, split_test(row)[1]))
+                futures.update({row["id"]: pool.submit(in_slot, slots, run_row, row, args.timeout, args.keep)
+                                for row in rows})
         baselines = {}
         for name in [name for name in BENCHES if name in tests]:
-            baselines[name] = pool.submit(baseline, (name, sorted(tests[name])), args.timeout)
+            baselines[name] = pool.submit(in_slot, slots, baseline, (name, sorted(tests[name])), args.timeout)
             baselines[name].add_done_callback(lambda future, name=name: start_rows(name, future))
-        proofs = {row["id"]: pool.submit(prove, row, args.timeout)
+        proofs = {row["id"]: pool.submit(in_slot, slots, prove, row, args.timeout)
                   for row in chosen if kind(row["result"]) == "equivalent"}
         for future in baselines.values():
             good, note = future.result()
@@ -289,7 +340,8 @@ def main():
     for result in results.values():
         counts[result] = counts.get(result, 0) + 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {summary}; {len(removed)} removed; {time.time() - started:.0f} s", flush=True)
+    print(f"mutants: {summary}; {len(removed)} removed; "
+          f"{time.time() - started:.0f} s wall, {sum(CPU.values()):.0f} s of processor time", flush=True)
     return 1 if failed else 0
 
 
