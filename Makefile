@@ -93,6 +93,26 @@ $(BUILD)/logs/%.status: FORCE
 .PHONY: FORCE
 FORCE:
 
+# The CI steps in one job pool (make -jN ci-steps), so that the builds, runs and proofs of
+# every step take the slots that the others leave free and no core waits while work is
+# left. The steps start in CI_STEPS order, the longest first. Each writes its log and exit
+# status to $(BUILD)/ci and its wall and processor time to $(BUILD)/ci/times.txt.
+CI_JOBS  ?= $(JOBS)
+CI_STEPS ?= test mutants formal lint-elab
+ci_step_test      = test TEST_PARALLEL=1 TB_RUN_JOBS=$(CI_JOBS) TB_LITE_RUN_JOBS=$(CI_JOBS)
+ci_step_mutants   = mutants MUTANT_JOBS=$(CI_JOBS)
+ci_step_formal    = formal FORMAL_JOBS=$(CI_JOBS)
+ci_step_lint-elab = -Otarget lint elab
+
+.PHONY: ci-steps
+ci-steps: $(patsubst %,$(BUILD)/ci/%.status,$(CI_STEPS))
+
+$(BUILD)/ci/%.status: FORCE
+	@mkdir -p $(BUILD)/ci
+	+@TIMEFORMAT="$*: %0R s wall, %0U s user, %0S s system"; status=0; \
+	{ time $(MAKE) --no-print-directory $(ci_step_$*) > $(BUILD)/ci/$*.log 2>&1 || status=$$?; } 2>> $(BUILD)/ci/times.txt; \
+	echo "$$(grep "^$*:" $(BUILD)/ci/times.txt | tail -n 1), exit $$status"; echo $$status > $@
+
 # Line, branch and cover-point coverage of the CI runs, unit and top level. The benches
 # are built with coverage, so the data that make test left are merged as they are, and
 # only a run older than its bench is made again. Fails below COVERAGE_LIMIT percent of

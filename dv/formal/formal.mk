@@ -77,7 +77,7 @@ FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(proof).resu
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_RESULTS)
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -j$(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(call pool_jobs,$(FORMAL_JOBS)) $(FORMAL_RESULTS)
 	@$(call formal_summary,$(FORMAL_RESULTS))
 
 formal-slow:
