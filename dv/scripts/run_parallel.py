@@ -68,11 +68,14 @@ class Slots:
         return token
 
     def give(self, slot):
-        if slot == "own":
+        # Whichever job ends, a token goes back first and the jobs left keep this process's
+        # own slot, which no other job of the pool could take while it stood free
+        if slot == "fixed":
+            return
+        if self.held:
+            os.write(self.writer, self.held.pop())
+        else:
             self.own_free = True
-        elif isinstance(slot, bytes):
-            self.held.remove(slot)
-            os.write(self.writer, slot)
 
     def close(self):
         for token in list(self.held):
