@@ -23,11 +23,6 @@ MUTANT_CCACHE = $(if $(shell command -v ccache 2>/dev/null),ccache)
 MUTANT_UNIT   = $(MAKE) --no-print-directory COVER_FLAGS= CORE_COVER_SV= JOBS=1 \
 	VERILATOR="$(VERILATOR) --output-groups 0" $(if $(MUTANT_CCACHE),OBJCACHE=ccache VK_PCH_I_FAST= VK_PCH_I_SLOW=)
 
-# The decode core is verilated with its modules kept apart, so that a row changes the
-# generated files of its own module alone and the cache holds every other object. With
-# inlining, a one-line change altered nearly every file, and each row compiled the bench anew.
-MUTANT_CORE_VERILATOR = $(VERILATOR) --output-groups 0 -fno-inline
-
 # The top-level bench is built in the simulator, whose build is far cheaper than
 # Verilator's and outweighs its slower run for the short tests that the rows name.
 mutant_top_dir = $(BUILD)/mutant_tb/$(1)
@@ -39,7 +34,7 @@ ifeq ($(MUTANT_BENCH),test-bch)
 else ifeq ($(MUTANT_BENCH),test-rs)
 	$(MUTANT_UNIT) $(RS_BIN) $(RS_VECTORS)
 else ifeq ($(MUTANT_BENCH),test-core)
-	$(MUTANT_UNIT) CORE_VERILATOR="$(MUTANT_CORE_VERILATOR)" $(CORE_BIN)
+	$(MUTANT_UNIT) $(CORE_BIN)
 else ifneq ($(filter test-top-lite test-top-full,$(MUTANT_BENCH)),)
 	$(MAKE) --no-print-directory tb-build-sim JOBS=1 SIM_TB_CONFIG=$(MUTANT_BENCH:test-top-%=%) \
 		SIM_TB_DIR=$(call mutant_top_dir,$(MUTANT_BENCH:test-top-%=%)) \
