@@ -37,14 +37,22 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 | `make synth`, `make synth-lite`, `make synth-units`, `make pnr`, `make equiv` | Synthesis of the whole top (full and lite build) and of each unit, layout and equivalence (outside CI) |
 | `make gate-sim` | Gate-level simulation of the synthesized top: a reset from unknown state and one top-level test (outside CI) |
 
-The test command is `make test`. `.ci/run` installs what the checks need and
-runs `make lint`, `make elab`, `make formal`, `make mutants`, `make test` and
-`make coverage`. In CI, `make test` runs every suite in one job pool of
-`CI_JOBS` slots (`make -jN test TEST_PARALLEL=1`): the suites start longest
-first, and the benches' compile jobs and the top-level tests take the slots as
-they come free. The benches compile through ccache, with the cache in
-`build/ccache`. The vendor tools are used through `tools/`, whose README gives
-their versions and steps.
+The test command is `make test`. `.ci/run` installs what the checks need,
+runs `make test`, `make mutants`, `make formal`, `make lint` and `make elab`
+as the steps of one job pool (`make -jN ci-steps`, with N from `CI_JOBS` or
+the number of cores), and then `make coverage`. The steps start in that
+order, the longest first, and within them every compile job, top-level test,
+mutant row and proof takes one slot of the pool as it comes free. No core
+waits while work is left, and a run with a wall-clock limit (a proof, a
+from-X test) always has a core of its own. Each step writes `build/ci/STEP.log`,
+and `build/ci/times.txt` gives its wall and processor time. With three slots,
+`make -j3 ci-steps CI_STEPS="mutants formal"` ran the mutant table and the
+proofs from an empty cache in 1,763 s of wall-clock time and 4,402 s of
+processor time (mutants 3,386 s, formal 1,014 s), all passing, on the shared
+eight-core machine at a load of about 25. Within `make test`
+the suites start longest first (`TEST_PARALLEL=1`). The benches compile
+through ccache, with the cache in `build/ccache`. The vendor tools are used
+through `tools/`, whose README gives their versions and steps.
 
 The lite build leaves out the RS codec and the error inserter. It is selected
 by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
@@ -111,7 +119,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The whole top meets 320 MHz with +41 ps (`make synth`), assembled from unit netlists made with the common port budgets; it has not been assembled again from the netlists made with this release's border budgets. The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +94 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 158 ps on paths from `upd_i` into its near queue (`make synth-unit-dsn_syndrome_store`), through nets of up to 71 loads that synthesis leaves for layout to buffer. Its layout estimate meets with +25 ps and it has +515 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | On eight cores `.ci/run` takes 47 minutes against the aim of half an hour, and its 17,993 s of processor time cannot end on two cores within the two-hour limit. The tests take two thirds of it (11,858 s), and 98.8% of a profile of `loop_ber4.5e-3_full` falls in the Verilated design, about 30% of that in the per-bit loops of the flip router's `upd_select` (`dsn_sched_route`). Writing it as a word-wide AND-OR, the same logic, passes lint and the decode-core bench, but the scheduler alone then synthesized 137 ps worse on a path it does not touch, so it is not in this release. The mutant table takes 4,616 s. Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. In the CI run above every step passed but the mutant table, where the m30 proof stopped on an internal error of its engine; the same proof passed when run again, and such a proof is now run twice before it fails. That change was run on m20 and m30 alone (both proved), not in a whole `.ci/run`. |
+| CI time | On eight cores `.ci/run` takes 47 minutes against the aim of half an hour, and its 17,993 s of processor time cannot end on two cores within the two-hour limit. The tests take two thirds of it (11,858 s), and 98.8% of a profile of `loop_ber4.5e-3_full` falls in the Verilated design, about 30% of that in the per-bit loops of the flip router's `upd_select` (`dsn_sched_route`). Writing it as a word-wide AND-OR, the same logic, passes lint and the decode-core bench, but the scheduler alone then synthesized 137 ps worse on a path it does not touch, so it is not in this release. The mutant table took 4,616 s in that run, and 3,386 s in a later run of the table with the decode core rows on their killing cases alone (`dv/mutants/README.rst`). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. In the CI run above every step passed but the mutant table, where the m30 proof stopped on an internal error of its engine; the same proof passed when run again, and such a proof is now run twice before it fails. That change was run on m20 and m30 alone (both proved), not in a whole `.ci/run`. |
 | Gate-level netlist of this tree | The assembled netlist of commit 6103fff passed `loop_ber0_full` in three of the seven parts (`make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`), the last two with RTL of the later commit d59678b in the units outside the part. Its reset check from unknown state (`make gate-reset`) was stopped twice by the out-of-memory killer of the shared machine at 3.4 to 3.6 GB resident, while other jobs held the rest, and the parts of the window memory, store, encoder and RS decoder waited for memory and were not run. The last reset check that passed and the last run of all seven parts were on an earlier netlist (commit 368b8b0). The lite netlist (`make synth-lite`) has not been simulated (`make gate-reset-lite`). |
 | Gate-level test | `make gate-sim` runs `loop_ber0_full` (BER 0, so the decoders correct nothing) once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB. Unit netlists meet each other only in the reset check and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
