@@ -94,8 +94,7 @@ $(BUILD)/logs/%.status: FORCE
 FORCE:
 
 # The CI steps in one job pool (make -jN ci-steps), so that the builds, runs and proofs of
-# every step take the slots that the others leave free and no core waits while work is
-# left. The steps start in CI_STEPS order, the longest first. Each writes its log and exit
+# every step take the slots that the others leave free. The steps start in CI_STEPS order, the longest first. Each writes its log and exit
 # status to $(BUILD)/ci and its wall and processor time to $(BUILD)/ci/times.txt.
 CI_JOBS  ?= $(JOBS)
 CI_STEPS ?= test mutants formal lint-elab

@@ -42,9 +42,9 @@ runs `make test`, `make mutants`, `make formal`, `make lint` and `make elab`
 as the steps of one job pool (`make -jN ci-steps`, with N from `CI_JOBS` or
 the number of cores), and then `make coverage`. The steps start in that
 order, the longest first, and within them every compile job, top-level test,
-mutant row and proof takes one slot of the pool as it comes free. No core
-waits while work is left, and a run with a wall-clock limit (a proof, a
-from-X test) always has a core of its own. Each step writes `build/ci/STEP.log`,
+mutant row and proof takes one slot of the pool as it comes free. A core is
+then idle only when no step has a job ready, and a run with a wall-clock
+limit (a proof, a from-X test) has a core of its own. Each step writes `build/ci/STEP.log`,
 and `build/ci/times.txt` gives its wall and processor time. With three slots,
 `make -j3 ci-steps CI_STEPS="mutants formal"` ran the mutant table and the
 proofs from an empty cache in 1,763 s of wall-clock time and 4,402 s of
