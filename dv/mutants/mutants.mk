@@ -8,8 +8,9 @@ MUTANT_PYTHON  ?= $(or $(PYTHON),python3)
 
 .PHONY: mutants mutant-build mutant-run
 
+# The rows take slots of the job pool of a parallel make, MUTANT_JOBS at most
 mutants:
-	$(MUTANT_PYTHON) dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" \
+	+$(MUTANT_PYTHON) dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" \
 		--jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # One bench of a mutant copy. MUTANT_BENCH is the row's test target, and MUTANT_TESTS the
