@@ -91,9 +91,10 @@ switch -- $unit {
     # register and needs 2,090 ps from col_load_i into the row flags.
     set_input_budget [get_ports col_load_i*] 709
 
-    # Far side of the store's upd_i and arriving_slot_i
+    # Far side of the store's upd_i, arriving_slot_i and col_slot_i
     set_output_delay -clock clk -max 2600 [get_ports upd_o*]
     set_output_delay -clock clk -max 2531 [get_ports arriving_slot_o*]
+    set_output_delay -clock clk -max 1046 [get_ports col_slot_o*]
   }
   dsn_syndrome_store {
     # Updates leave the router's output registers after 99 ps and need 2,234 ps from
@@ -104,6 +105,12 @@ switch -- $unit {
     # 2,108 ps from arriving_slot_i into the arriving-set queues, once upd_i has its
     # budget above.
     set_input_budget [get_ports arriving_slot_i*] 534
+
+    # The column slot is ready in the scheduler 1,880 ps after the edge, its latest
+    # start being col_load_i, and needs 906 ps from col_slot_i into the lanes' stale
+    # flags. With the common budget here the lanes' slot decode saw the slot early and
+    # was left unbuffered, and the whole top missed on it.
+    set_input_budget [get_ports col_slot_i*] 2019
   }
   dsn_bch_decoder {
     # Far side of the scheduler's resp_i
