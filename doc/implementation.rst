@@ -92,11 +92,27 @@ delays stay as above. ``syn/constraints.sdc`` sets the budgets by unit name:
      - 532
      - 709
      - 2,356
+   * - scheduler ``col_slot_o`` to store ``col_slot_i``
+     - 1,880
+     - 906
+     - 279
+     - 2,019
+     - 1,046
 
 The first two rows come from the runs of each unit with the common budgets.
-The other three borders only missed once the first two had their budgets,
+The next three borders only missed once the first two had their budgets,
 so their receiver paths come from that second run. Every other port keeps
 the common budget.
+
+The column slot is the one border whose driver arrival is late, because
+``col_slot_o`` is worked out in the cycle from ``word_i`` and ``col_load_i``
+(the position logic of ``dsn_sched_period``). Both units alone met it, the
+scheduler with +154 ps and the store with +1,128 ps under the common
+budgets, but the whole top missed on it (see Synthesis). With the common
+budget the store saw the slot arrive at 1,031 ps and left its lane decode
+unbuffered. Its driver arrival and receiver path come from the unit runs on
+commit f2c6353. The ``col_valid`` port keeps the common budget, because it
+is a copy of ``col_load_i.valid`` and leaves the scheduler early.
 
 The synthesis tool aims at its own estimate of the layout, not at the
 reported slack, and that estimate starts every input path early by the depth
@@ -242,6 +258,18 @@ assembled netlist timed as one design):
      - Area (µm²)
      - Worst setup slack (ps)
      - Total negative slack (ps)
+   * - Full (``rtl/dsn_fec_syn.f``), commit 9a5beb8
+     - 2,835,714
+     - 418,439
+     - 471,993
+     - -200
+     - -62,735
+   * - Lite (``rtl/dsn_fec_lite_syn.f``), commit 9a5beb8
+     - 2,514,409
+     - 380,214
+     - 428,144
+     - -187
+     - -56,502
    * - Full (``rtl/dsn_fec_syn.f``), this release
      - 2,833,740
      - 418,432
@@ -273,14 +301,58 @@ assembled netlist timed as one design):
      - -18
      - -480
 
-The first line is the RTL of this release, with the window memory's
+The first two lines are ``make synth`` and ``make synth-lite`` on commit
+9a5beb8. That is the RTL of this release with the scheduler's word-wide
+router update and group budget, and with the column-slot border budget of
+Border budgets. On commit f2c6353, with every unit built under the budgets
+before that one, both builds missed by 181 ps (full) and 173 ps (lite), every
+failing endpoint a ``stale_q`` register or a set's clock-gate enable in the
+store lanes, on the path from the aligner's ``out_frame`` register through
+``word_o``, the scheduler's position logic and ``col_slot_o`` into the
+lanes. Only the store and the scheduler were synthesized again for these
+two lines. The other units are the netlists of the f2c6353 run, whose
+constraints file differs from the present one only in the store's and the
+scheduler's budgets. The component decoder was built again under the present
+file as a check and came out the same netlist byte for byte.
+
+The column-slot path now passes at the top: no ``stale_q`` register and no
+clock-gate enable fails in either build. Alone, the store gives
+``col_slot_i`` +210 ps with its new budget and the scheduler gives
+``col_slot_o`` +299 ps. The builds still miss, by 200 ps at 516 endpoints
+(full) and 187 ps at 511 (lite). 510 of them are the scheduler's row flags
+(``u_flags.rows_q``), and the rest are store lane ``state_q`` registers
+(6 in the full build, -20 ps at worst, and 1 in the lite build). Every
+failing path starts at the aligner's ``out_frame`` register. The worst one
+leaves the aligner on ``word_o`` at 353 ps, on an unbuffered net of 44 loads
+with a slew of 563 ps, so the scheduler's first inverter takes 217 ps. It
+then runs through the start-word arithmetic and the row compare to a net of
+223 loads and one of 253 loads inside the scheduler (236 ps and 196 ps) and
+reaches ``u_flags.rows_q[136]`` at 3,235 ps. The path has a border budget
+already (``word_i``, 560 ps), and the scheduler alone gives the same
+registers +113 ps from ``word_i``, so about 490 ps of the top's path is not
+seen by the units alone: the load of ``word_o`` and the slew that it passes
+into the scheduler. Neither unit run models the other side of the net.
+The scheduler of commit f2c6353 had no failing row flag at the top, and its
+worst ``word_i`` endpoint alone was ``col_slot_o`` at +190 ps. The glue and
+assembly took 3:40 (full) and 3:12 (lite) of wall time with peaks of
+3.5 and 3.2 GB, both running at once with two threads each.
+
+A rewrite of ``col_slot_o`` in ``dsn_sched_period`` was also tried, in which
+``start_event`` picks between the slot worked out with a start word and the
+one without, and the start word's mapping is read at ``col_tag``. Alone
+under the same constraints that scheduler gave ``col_slot_o`` only +60 ps
+from ``word_i`` and missed by 29 ps on ``word_i`` into the row flags
+(516,257 cells), so it is not in the tree. It passed ``make lint`` but was
+neither proved equal to the present RTL nor run through the tests.
+
+The third line is the RTL of this release, with the window memory's
 flip-combining change and the line-stop protection in the scheduler. Only
 the scheduler was synthesized again for it, and the other units were taken
 from the runs below where their elaboration matched. Its worst paths are the
 sequencer's group budget (``u_issue.budget_q``, +41 ps), then the store lanes
 from the aligner's ``out_frame`` register (+230 ps).
 
-The second line is the RTL of commit 6103fff with the present constraints.
+The fourth line is the RTL of commit 6103fff with the constraints of that time.
 It misses by 18 ps at 28 endpoints, and their slacks add up to the total.
 Every one of them is a ``gather_mask`` register of one flip-combining unit
 of the window memory (``g_bank[3].g_half[0].u_rmw``), on the path from the
@@ -294,7 +366,7 @@ same unit and of ``g_bank[8].g_half[1]`` (+10 to +18 ps). The decode core
 scheduler and both RS codecs were synthesized in that run, and the other
 units were taken from earlier runs whose elaboration, script, constraints
 and libraries matched. An earlier report of this line gave 115 failing
-endpoints, which was a miscount. The fourth line is the run before the
+endpoints, which was a miscount. The sixth line is the run before the
 receive changes (the correction counters, early departure in the arrival
 cycle, the protection rule and the framer's lead). It met with +136 ps,
 its worst path from the aligner's ``out_frame`` register into the
@@ -302,14 +374,14 @@ scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
 component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
 macros, and 19,012 cells of the top's own logic.
 
-The third line is ``make synth`` on commit ed91241, which is 6103fff with
+The fifth line is ``make synth`` on commit ed91241, which is 6103fff with
 the window memory's flip-combining change (see Failing paths). The window
 memory was taken from its own unit run on that RTL and every other unit
-from the run of the first line. The whole top then meets with +24 ps and
+from the run of the third line. The whole top then meets with +24 ps and
 has no failing endpoint. Its worst path runs from the aligner's
 ``out_frame`` register into a store lane (``u_store.g_lane[1].u_lane.state_q``).
 
-The lite line comes from ``make synth-lite`` on commit 6103fff. It misses at
+The last line comes from ``make synth-lite`` on commit 6103fff. It misses at
 the same 28 endpoints by the same amounts, because the window memory
 elaborates to the same unit in both builds. The store and the scheduler
 were taken from the full build, whose elaboration they share, and the other
@@ -329,11 +401,9 @@ meaningless here (-62,864 ps on the receive reset). The synthesis tool gives
 no layout estimate for an assembled netlist.
 
 Synthesis of each unit alone at the slow corner, from ``make synth-units``
-(each line is ``make synth-unit-NAME``). These are the netlists that the
-whole-top figures above assemble, except for the store, the scheduler, the
-component decoder, the aligner and the arrival unit, which were synthesized
-again with the border budgets of this release (the whole top has not been
-assembled from those five):
+(each line is ``make synth-unit-NAME``). The store and the scheduler are
+the runs of commit 9a5beb8 that the first two whole-top lines assemble. The
+other units are older runs and were not synthesized again for this table:
 
 .. list-table::
    :header-rows: 1
@@ -353,19 +423,19 @@ assembled from those five):
      - +1,209
      - +170
    * - ``dsn_syndrome_store``
-     - 796,426
+     - 794,306
      - 118,576
-     - 120,285
-     - -158
-     - +515
-     - +25
+     - 120,068
+     - -113
+     - +625
+     - +7
    * - ``dsn_window_scheduler``
-     - 512,802
-     - 79,653
-     - 70,919
-     - +94
-     - +554
-     - +35
+     - 506,883
+     - 79,652
+     - 70,402
+     - +30
+     - +264
+     - +26
    * - ``dsn_window_memory``
      - 378,529
      - 59,758
@@ -456,10 +526,14 @@ shared machine. The worst path is named with its slack:
      - -145, ``word_i`` into ``u_flags.rows_q`` (estimate +5)
      - -133, ``upd_i`` into ``u_arriving_queue.array_q`` (estimate +25)
      - 7.0 min 2.6 GB, 7.8 min 2.0 GB
-   * - All five budgets and a zero clock latency (this release)
+   * - All five budgets and a zero clock latency
      - +94, ``resp_i`` into ``u_route.pick_q`` (estimate +35)
      - -158, ``upd_i`` into ``u_near_queue.array_q`` (estimate +25)
      - 5.6 min 2.5 GB, 4.6 min 1.9 GB
+   * - Six budgets with ``col_slot``, scheduler rewrites (commit 9a5beb8)
+     - +30, ``group_nonzero_i`` into ``u_issue.budget_q`` (estimate +26)
+     - -113, ``upd_i`` into ``u_arriving_queue.array_q`` (estimate +7)
+     - 8.1 min 2.8 GB, 6.9 min 2.0 GB, at once with two threads each
 
 Each budget gave the receiving logic more time, and the next run used it.
 In the second run the scheduler's path from ``resp_i`` had grown from 2,239

@@ -90,7 +90,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | CI time | about half an hour, and well under two hours on two cores | 2,823 s (47 minutes) for a `.ci/run` of this release on a clean clone on eight cores, using 17,993 s of processor time: lint and elaboration 233 s wall (301 s), proofs 1,220 s (1,213 s), mutant table 1,944 s (4,616 s), tests 2,583 s (11,858 s), coverage 6 s. On two cores that processor time alone takes at least 9,000 s, which misses the two-hour limit (known issue). A whole two-core run was started on the shared machine and stopped unfinished | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlist of commit 6103fff: `loop_ber0_full` passes in three of the seven parts (arrival unit; scheduler; decoders, framers and aligner), each with 6,664 client words equal to the model; the reset check was stopped twice by the machine's out-of-memory killer and is not decided, and the parts of the window memory, store, encoder and RS decoder were not run (known issue). On an earlier netlist (commit 368b8b0, with the aligner synthesized again after its reset change) the reset check passed and `loop_ber0_full` passed in each of the seven parts | `make gate-sim` (`make gate-reset`, `make gate-test-arrival`, `make gate-test-scheduler`, `make gate-test-misc`) |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | met with +41 ps, total 0, no failing endpoint, on the RTL of this release with the line-stop protection: 2,833,740 cells, 418,432 registers, 472,235 µm² for the full build; the worst paths are the sequencer's group budget in the scheduler. Before the window memory's flip-combining change it missed by 18 ps at 28 `gather_mask` endpoints of one flip-combining unit. Alone with their border budgets from the whole top, the scheduler meets with +94 ps and the store misses by 158 ps on `upd_i` (known issue) | `make synth`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | missed on commit 9a5beb8, with the border budget of the scheduler's `col_slot_o` into the store: by 200 ps at 516 endpoints, total -62,735 ps, for the full build (2,835,714 cells, 418,439 registers, 471,993 µm²) and by 187 ps at 511 endpoints, total -56,502 ps, for the lite build (known issue). The store lanes' column-slot path no longer fails. 510 of the failing endpoints are the scheduler's row flags on the path from the aligner's `word_o`, an unbuffered net of 44 loads, and the rest are store lane registers (-20 ps at worst). Alone with their border budgets, the scheduler meets with +30 ps and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget; the syndrome store not laid out, and the scheduler's layout stopped for lack of time after global placement | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
@@ -108,7 +108,7 @@ runner fails on any other failure and on a listed test that passes.
 |---|---|
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
 | Formal proof of the decode core | The scheduler, the arrival unit and the window memory place flips through the frame layout, which has no small form, so the decode core does not build at the formal size and its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
-| Timing | The whole top meets 320 MHz with +41 ps (`make synth`), assembled from unit netlists made with the common port budgets; it has not been assembled again from the netlists made with this release's border budgets. The lite build (`make synth-lite`) was synthesized only before the window memory change, where it missed at the same 28 endpoints as the full build. Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +94 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 158 ps on paths from `upd_i` into its near queue (`make synth-unit-dsn_syndrome_store`), through nets of up to 71 loads that synthesis leaves for layout to buffer. Its layout estimate meets with +25 ps and it has +515 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
+| Timing | Assembled from the unit netlists made with this release's border budgets, the whole top misses 320 MHz by 200 ps (`make synth`) and the lite build by 187 ps (`make synth-lite`). Nearly every failing path runs from the aligner's `word_o` into the scheduler's row flags. The path has a border budget, and the scheduler alone gives it +113 ps, but at the top `word_o` is an unbuffered net of 44 loads whose slew neither unit run sees (`doc/implementation.rst`, Synthesis). Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +30 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.83 million cells and 418,000 registers for the full build (`make synth`) and 2.51 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit 6103fff, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On eight cores `.ci/run` takes 47 minutes against the aim of half an hour, and its 17,993 s of processor time cannot end on two cores within the two-hour limit. The tests take two thirds of it (11,858 s), and 98.8% of a profile of `loop_ber4.5e-3_full` falls in the Verilated design, about 30% of that in the per-bit loops of the flip router's `upd_select` (`dsn_sched_route`). Writing it as a word-wide AND-OR, the same logic, passes lint and the decode-core bench, but the scheduler alone then synthesized 137 ps worse on a path it does not touch, so it is not in this release. The mutant table takes 4,616 s. Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. In the CI run above every step passed but the mutant table, where the m30 proof stopped on an internal error of its engine; the same proof passed when run again, and such a proof is now run twice before it fails. That change was run on m20 and m30 alone (both proved), not in a whole `.ci/run`. |
