@@ -333,7 +333,17 @@ registers +113 ps from ``word_i``, so about 490 ps of the top's path is not
 seen by the units alone: the load of ``word_o`` and the slew that it passes
 into the scheduler. Neither unit run models the other side of the net.
 The scheduler of commit f2c6353 had no failing row flag at the top, and its
-worst ``word_i`` endpoint alone was ``col_slot_o`` at +190 ps. The glue and
+worst ``word_i`` endpoint alone was ``col_slot_o`` at +190 ps.
+
+For comparison, ``make synth-lite`` on commit 58d8d09, the same RTL without
+the column-slot budget, with the scheduler synthesized for it and every
+other unit from the f2c6353 run, misses by 289 ps at 37,236 endpoints (total
+-1,659,970 ps). Of these, 36,849 are in the store lanes on the column-slot
+path, where ``col_slot_o`` now arrives at 2,061 ps, and 387 are row flags
+(-114 ps at worst). Alone, that scheduler gives the row flags +194 ps from
+``word_i`` and ``col_slot_o`` +251 ps, against +113 ps and +299 ps with the
+budget. The row flags therefore miss at the top with or without the budget,
+and by how much moves with each synthesis run of the scheduler. The glue and
 assembly took 3:40 (full) and 3:12 (lite) of wall time with peaks of
 3.5 and 3.2 GB, both running at once with two threads each.
 
