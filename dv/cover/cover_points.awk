@@ -39,6 +39,8 @@ data && /\001t\002user\001/ {
   page = $0
   sub(/.*\001page\002v_user\//, "", page)
   sub(/\001.*/, "", page)
+  # A module with type parameters is named with a suffix such as __pi4
+  sub(/__.*/, "", page)
   name = $0
   sub(/.*\001o\002/, "", name)
   sub(/\001.*/, "", name)
