@@ -92,9 +92,9 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 94.6% of lines (1,870 of 1,977) and 98.7% of branches (1,152 of 1,167) merged over the unit benches and both builds in the CI run of this release; 45 of 46 cover points hit, the other listed as a known gap | `make coverage` |
-| Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), all 14 passed in the CI run of this release (1,220 s wall, 1,213 s of processor time). The decode core's three invariants are not proved as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, and the copies share one compiler cache. In the CI run of this release (1,944 s wall, 4,616 s of processor time, three rows at a time) 26 rows were killed, m20 proved and m28 and m32 waived, but the m30 proof stopped when ABC's PDR hit an internal assertion; run again on the same tree it passed in 183 s. A proof whose engine stops on an error is now run once more (`dv/mutants/README.rst`) | `make mutants` |
+| Coverage | 90% of lines and branches, every cover point | 94.3% of lines (1,882 of 1,996) and 98.1% of branches (1,164 of 1,186) merged over the unit benches and both builds of a `.ci/run` of this release on six cores; 45 of 46 cover points hit, the other listed as a known gap. That run's own coverage step failed, because the cover points of a module with type parameters carry a suffix in the data; `make coverage` on the same data with the fix (commit 9024bff) gave these figures | `make coverage` |
+| Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), all 14 passed in the six-core `.ci/run` of this release (973 s wall, 982 s of processor time). The decode core builds and lints at the formal size (`make lint-formal`), but its three invariants are not proved as a whole (known issue) | `make formal` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the six-core `.ci/run` of this release (2,198 s wall, 2,911 s of processor time) and again in its two-core run. Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
 | CI time | about half an hour, and well under two hours on two cores | 2,823 s (47 minutes) for a `.ci/run` of this release on a clean clone on eight cores, using 17,993 s of processor time: lint and elaboration 233 s wall (301 s), proofs 1,220 s (1,213 s), mutant table 1,944 s (4,616 s), tests 2,583 s (11,858 s), coverage 6 s. On two cores that processor time alone takes at least 9,000 s, which misses the two-hour limit (known issue). A whole two-core run was started on the shared machine and stopped unfinished | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the lite netlist of commit f2c6353 (`make synth-lite`, 2,522,448 cells): the reset check of the whole netlist passes, with every control output known to cycle 5,068 and 1,243 receive client words looped back; `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. The whole lite netlist does not fit in one testbench build (about 18 GB by estimate), so it ran in parts, with RTL in the other units. The scheduler's part passes with our models of the sequential cells, after a race of the kit's flop models with the RTL decoders made it fail. On the full netlist of the same commit (`make synth`) the reset check passes as well (1,238 receive client words), and so does the RS decoder's part, the one part of the full build whose unit the lite build lacks; its other parts were not run (known issue) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-test-rsdecoder` |
@@ -115,7 +115,7 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
-| Formal proof of the decode core | The decode core (store, scheduler and decoders) builds and lints at the formal size of the specification (`make lint-formal`), but the arrival unit, the encoder and the window memory still read the full-size frame layout, and no proof reads the whole core yet, so its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. |
+| Formal proof of the decode core | The decode core (store, scheduler and decoders) builds and lints at the formal size of the specification (`make lint-formal`), but the arrival unit, the encoder and the window memory still read the full-size frame layout, and no proof reads the whole core yet, so its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset.. The rewrite that gives these units their sizes from the configuration is meant to leave the full build unchanged. It passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL at full size, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of the earlier RTL gave no answer within its budget of 40 minutes) |
 | Timing | Assembled from the unit netlists made with this release's border budgets, the whole top misses 320 MHz by 200 ps (`make synth`) and the lite build by 187 ps (`make synth-lite`). Nearly every failing path runs from the aligner's `word_o` into the scheduler's row flags. The path has a border budget, and the scheduler alone gives it +113 ps, but at the top `word_o` is an unbuffered net of 44 loads whose slew neither unit run sees (`doc/implementation.rst`, Synthesis). Alone, with border budgets taken from the whole top (`doc/implementation.rst`, Border budgets), the scheduler meets with +30 ps (`make synth-unit-dsn_window_scheduler`). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
