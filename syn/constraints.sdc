@@ -87,6 +87,11 @@ switch -- $unit {
     # from word_i into the row flags.
     set_input_budget [get_ports word_i*] 560
 
+    # At the whole top word_i arrives on the aligner's unbuffered INVx1 with 44 loads,
+    # and its 563 ps slew costs the first gate here about 200 ps. Alone the port would
+    # switch at once, so we give it that slew.
+    set_input_transition 563 [get_ports word_i*]
+
     # The column load comes 443 ps after the edge from the arrival unit's block
     # register and needs 2,090 ps from col_load_i into the row flags.
     set_input_budget [get_ports col_load_i*] 709
@@ -119,6 +124,10 @@ switch -- $unit {
   dsn_rx_aligner {
     # Far side of the scheduler's word_i
     set_output_delay -clock clk -max 2505 [get_ports word_o*]
+
+    # The receiving units present 39.6 fF on the widest word_o net at the whole top
+    # (44 pins and their wire), which the output alone would not see.
+    set_load 40 [get_ports word_o*]
   }
   dsn_sc_arrival {
     # Far side of the scheduler's col_load_i
