@@ -114,6 +114,21 @@ unbuffered. Its driver arrival and receiver path come from the unit runs on
 commit f2c6353. The ``col_valid`` port keeps the common budget, because it
 is a copy of ``col_load_i.valid`` and leaves the scheduler early.
 
+The aligner's ``word_o`` is the one border where the net itself costs a
+large share of the path. At the whole top the aligner drives the frame-number
+bits of ``word_o`` with an INVx1 that has 44 loads in the units that take
+the word (39.6 fF), and the scheduler's first gate sees a slew of 563 ps. Alone, the aligner's output
+drives nothing and the scheduler's input switches at once. We therefore give
+the aligner a load of 40 fF on every ``word_o`` bit and the scheduler a
+transition of 563 ps on every ``word_i`` bit (``set_load`` and
+``set_input_transition``). Both only tighten the units. The aligner alone
+then times ``word_o[8]`` at 355 ps with a slew of 572 ps, as the whole top
+does, and still has +205 ps against its output budget, so synthesis has no
+reason to size the driver up. A transition limit on the aligner does not
+help either, because synthesis counts an output's load behind the buffer
+that layout puts at the port. A run with a limit of 150 ps gave the same
+driver. The aligner has not been laid out again with this load.
+
 The synthesis tool aims at its own estimate of the layout, not at the
 reported slack, and that estimate starts every input path early by the depth
 of the clock tree it expects (270 to 280 ps in these two units). Our inputs
@@ -258,13 +273,25 @@ assembled netlist timed as one design):
      - Area (µm²)
      - Worst setup slack (ps)
      - Total negative slack (ps)
-   * - Full (``rtl/dsn_fec_syn.f``), commit 9a5beb8
+   * - Full (``rtl/dsn_fec_syn.f``), commit 632ea35
+     - 2,839,165
+     - 418,439
+     - 472,265
+     - +33
+     - 0
+   * - Lite (``rtl/dsn_fec_lite_syn.f``), commit 632ea35
+     - 2,517,860
+     - 380,214
+     - 428,416
+     - +34
+     - 0
+   * - Full, commit 9a5beb8
      - 2,835,714
      - 418,439
      - 471,993
      - -200
      - -62,735
-   * - Lite (``rtl/dsn_fec_lite_syn.f``), commit 9a5beb8
+   * - Lite, commit 9a5beb8
      - 2,514,409
      - 380,214
      - 428,144
@@ -314,6 +341,62 @@ assembled netlist timed as one design):
      - -480
 
 The first two lines are ``make synth`` and ``make synth-lite`` on commit
+632ea35, which models the net from the aligner's ``word_o`` to the
+scheduler's ``word_i`` in both units alone (see Border budgets). Only the
+aligner and the scheduler were synthesized again. Every other unit netlist
+was taken from the runs of the third and fourth lines, on the same RTL, whose
+constraints file differs from the present one only in the aligner's and the
+scheduler's sections. Their recorded input sums were updated by hand for
+that reason, and ``make synth`` still checked each elaboration against the
+top's.
+
+The full build meets with +33 ps and has no failing endpoint. Its worst
+paths are still the scheduler's row flags from the aligner's ``out_frame``
+register. The worst one leaves the aligner on ``word_o[3]`` at 338 ps, on
+the same unbuffered INVx1 (42 loads, slew 529 ps), where the scheduler's
+first inverter takes 170 ps. The start-word arithmetic and the row compare
+of the new scheduler netlist reach the fan-out at 2,543 ps, against
+2,692 ps before, and two nets of 256 and 255 loads (203 ps and 181 ps)
+bring the path to ``u_flags.rows_q[162]`` at 3,002 ps, with 3,035 ps
+required. The nearest store endpoints are the arriving-set queues of lane 11
+(+34 ps from the scheduler's ``u_route.upd_q``). No store lane ``state_q``
+register is among the 300 worst endpoints, the last of which has +71 ps.
+The lite build meets with +34 ps. Its worst paths run from the same
+``u_route.upd_q`` register into the arriving-set queue of lane 11, and its
+worst row flag has +45 ps. The glue and the assembly took 3.6 minutes for
+the full build with a peak of 3.3 GB and 3.3 minutes with a peak of 3.0 GB
+for the lite build, each at two threads.
+
+The gain comes from the scheduler netlist. The aligner's netlist differs by
+7 cells and keeps the same ``word_o`` driver, and the scheduler, now given
+the slew, shortened the start-word arithmetic behind ``word_i``. Alone it
+misses (``make synth-unit-dsn_window_scheduler``) by 63 ps on ``word_i[4]``
+into ``u_flags.rows_q[223]``, with a total of -32,018 ps, and all 300
+endpoints that its log lists are row flags, so the number of failing
+endpoints is not known. Its layout estimate meets with +78 ps. Alone the
+word arrives at the end of its 560 ps budget and with the slew of 563 ps,
+while at the top it arrives at 338 ps, so the top meets where the unit
+misses. This margin of +33 ps is smaller than the scheduler's reported
+slack moves between runs (see the unit runs below).
+
+Most of the 490 ps that the units alone did not see on this path is not on
+the border. A unit alone counts a net that reaches many register pins as
+the buffer tree that layout will build, while the assembled top times the
+same net with all its pins. In the run of commit 9a5beb8 the nets of 223 and
+253 loads carried 7 fF and 8 fF in the scheduler alone and 198 fF and
+225 fF at the top, and took 102 ps and 116 ps alone against 236 ps and
+196 ps at the top, about 210 ps in all. The slew of ``word_o`` at the
+scheduler's first gate gives most of the rest. A scheduler built under the
+same constraints with a fan-out limit of 32 (``set_max_fanout``), which has
+the trees built in synthesis, was also tried and is not in the tree. Alone
+it missed by 130 ps on ``word_i`` into the row flags with 527,095 cells,
+because its reported slack now counts the trees. In the full top,
+assembled with it in place of the scheduler above, no row flag was among
+the 300 worst endpoints (the last at +43 ps) and the top met with +27 ps.
+Its worst path then ran from the aligner's ``out_frame`` register into a
+store lane (``g_lane[3].u_lane.state_q``).
+
+The third and fourth lines are ``make synth`` and ``make synth-lite`` on commit
 9a5beb8. That is the RTL of this release with the scheduler's word-wide
 router update and group budget, and with the column-slot border budget of
 Border budgets. On commit f2c6353, with every unit built under the budgets
@@ -367,15 +450,15 @@ from ``word_i`` and missed by 29 ps on ``word_i`` into the row flags
 (516,257 cells), so it is not in the tree. It passed ``make lint`` but was
 neither proved equal to the present RTL nor run through the tests.
 
-The third line is the RTL of commit f2c6353, with the window memory's
+The fifth line is the RTL of commit f2c6353, with the window memory's
 flip-combining change and the line-stop protection in the scheduler. Only
 the scheduler was synthesized again for it, and the other units were taken
 from the runs below where their elaboration matched. Its worst paths are the
 sequencer's group budget (``u_issue.budget_q``, +41 ps), then the store lanes
 from the aligner's ``out_frame`` register (+230 ps).
 
-The fourth and fifth lines are ``make synth`` and ``make synth-lite`` on
-commit f2c6353, the RTL of the third line, with every unit synthesized under
+The sixth and seventh lines are ``make synth`` and ``make synth-lite`` on
+commit f2c6353, the RTL of the fifth line, with every unit synthesized under
 the constraints of that commit. The store, the scheduler, the component decoder,
 the aligner and the arrival unit therefore carry their border budgets. The
 lite run built all nine of its units, and the full run took from it every
@@ -393,12 +476,12 @@ borders in one cycle. The scheduler alone gives ``col_slot_o`` +190 ps from
 ``word_i`` with its 560 ps budget, and the store alone gives the same
 registers +1,128 ps from ``col_slot_i`` with the common budget, because
 there its input has no driver and takes no time to reach the lanes. The
-third line, which meets, was assembled from older netlists of these units.
+fifth line, which meets, was assembled from older netlists of these units.
 Once the units were built, the glue and the assembly of the lite build
 took 7 minutes with a peak of 3.2 GB, and those of the full build, with its
 transmit framer, 10 minutes with a peak of 3.5 GB.
 
-The sixth line is the RTL of commit 6103fff with the constraints of that time.
+The eighth line is the RTL of commit 6103fff with the constraints of that time.
 It misses by 18 ps at 28 endpoints, and their slacks add up to the total.
 Every one of them is a ``gather_mask`` register of one flip-combining unit
 of the window memory (``g_bank[3].g_half[0].u_rmw``), on the path from the
@@ -412,7 +495,7 @@ same unit and of ``g_bank[8].g_half[1]`` (+10 to +18 ps). The decode core
 scheduler and both RS codecs were synthesized in that run, and the other
 units were taken from earlier runs whose elaboration, script, constraints
 and libraries matched. An earlier report of this line gave 115 failing
-endpoints, which was a miscount. The eighth line is the run before the
+endpoints, which was a miscount. The tenth line is the run before the
 receive changes (the correction counters, early departure in the arrival
 cycle, the protection rule and the framer's lead). It met with +136 ps,
 its worst path from the aligner's ``out_frame`` register into the
@@ -420,10 +503,10 @@ scheduler's row flags (``u_flags.rows_q``). The counts include the sixteen
 component decoders, the 24 ``fakeram7_256x256`` and 11 ``fakeram7_256x32``
 macros, and 19,012 cells of the top's own logic.
 
-The seventh line is ``make synth`` on commit ed91241, which is 6103fff with
+The ninth line is ``make synth`` on commit ed91241, which is 6103fff with
 the window memory's flip-combining change (see Failing paths). The window
 memory was taken from its own unit run on that RTL and every other unit
-from the run of the third line. The whole top then meets with +24 ps and
+from the run of the fifth line. The whole top then meets with +24 ps and
 has no failing endpoint. Its worst path runs from the aligner's
 ``out_frame`` register into a store lane (``u_store.g_lane[1].u_lane.state_q``).
 
@@ -447,9 +530,10 @@ meaningless here (-62,864 ps on the receive reset). The synthesis tool gives
 no layout estimate for an assembled netlist.
 
 Synthesis of each unit alone at the slow corner, from ``make synth-units``
-(each line is ``make synth-unit-NAME``). The store and the scheduler are
-the runs of commit 9a5beb8 that the first two whole-top lines assemble. The
-other units are older runs and were not synthesized again for this table:
+(each line is ``make synth-unit-NAME``). The scheduler and the aligner are
+the runs of commit 632ea35 and the store the run of commit 9a5beb8, which
+the first two whole-top lines assemble. The other units are older runs and
+were not synthesized again for this table:
 
 .. list-table::
    :header-rows: 1
@@ -476,12 +560,12 @@ other units are older runs and were not synthesized again for this table:
      - +625
      - +7
    * - ``dsn_window_scheduler``
-     - 506,883
+     - 510,327
      - 79,652
-     - 70,402
-     - +30
-     - +264
-     - +26
+     - 70,673
+     - -63
+     - +540
+     - +78
    * - ``dsn_window_memory``
      - 378,529
      - 59,758
@@ -490,12 +574,12 @@ other units are older runs and were not synthesized again for this table:
      - +487
      - +85
    * - ``dsn_rx_aligner``
-     - 21,961
+     - 21,968
      - 5,833
      - 3,299
-     - +426
-     - +989
-     - +169
+     - +164
+     - +982
+     - +57
    * - ``dsn_rx_deframer``
      - 29,135
      - 7,808
@@ -541,7 +625,11 @@ other units are older runs and were not synthesized again for this table:
 
 The decoder's, the aligner's and the arrival unit's worst paths are now the
 outputs that carry the far side of a border budget (``resp_o``, ``word_o``
-and ``col_load_o``). The arrival unit misses its budget in the layout
+and ``col_load_o``). The aligner's ``word_o`` also carries the receivers'
+load of 40 fF, which takes its worst slack from +426 ps to +164 ps and its
+layout estimate from +169 ps to +57 ps. The scheduler misses alone on
+``word_i``, which now has the slew of the aligner's driver (see the
+whole-top results). The arrival unit misses its budget in the layout
 estimate, which adds the clock tree at its outputs and buffers behind the
 block register ``complete_block_q``, where its worst paths to ``col_load_o``
 (16,324 bits) start. With the
@@ -580,6 +668,10 @@ shared machine. The worst path is named with its slack:
      - +30, ``group_nonzero_i`` into ``u_issue.budget_q`` (estimate +26)
      - -113, ``upd_i`` into ``u_arriving_queue.array_q`` (estimate +7)
      - 8.1 min 2.8 GB, 6.9 min 2.0 GB, at once with two threads each
+   * - Word net modeled (commit 632ea35)
+     - -63, ``word_i`` into ``u_flags.rows_q`` (estimate +78)
+     - not run again
+     - 6.5 min 2.7 GB, at two threads
 
 Each budget gave the receiving logic more time, and the next run used it.
 In the second run the scheduler's path from ``resp_i`` had grown from 2,239
@@ -914,8 +1006,8 @@ build folder, because the glue netlist instantiates it without parameters.
 the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
 ``GATE_ROOT`` can point at a netlist that another tree made.
 
-The netlists of commit f2c6353 (the second and third lines of the
-whole-top table) are the ones of this tree. Each part ran
+The netlists of commit f2c6353 (in the whole-top table) are the ones of
+this tree. Each part ran
 ``loop_ber1e-3_full`` with seed 1 for 10,743 cycles, with the RTL of the
 same commit in the units outside the part. In every part that passed, the
 line flipped 3,955 bits and the receiver gave 6,632 client words equal to
@@ -1027,7 +1119,7 @@ the same files, so the lite parts of the window memory, store, encoder,
 scheduler, arrival unit, decoders, deframer and aligner also ran those unit
 netlists of the full build, though with the lite glue around them.
 
-The netlist of commit 6103fff (the sixth line of the whole-top table) was
+The netlist of commit 6103fff (the eighth line of the whole-top table) was
 simulated as far as the shared machine's memory allowed. Every run that was
 started is listed. Peaks are resident memory.
 
