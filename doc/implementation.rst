@@ -344,9 +344,9 @@ The first two lines are ``make synth`` and ``make synth-lite`` on commit
 632ea35, which models the net from the aligner's ``word_o`` to the
 scheduler's ``word_i`` in both units alone (see Border budgets). Only the
 aligner and the scheduler were synthesized again. Every other unit netlist
-was taken from the runs of the third and fourth lines, on the same RTL, whose
-constraints file differs from the present one only in the aligner's and the
-scheduler's sections. Their recorded input sums were updated by hand for
+was taken from the runs of the third and fourth lines, whose elaboration
+matches the present RTL and whose constraints file differs from the present
+one only in the aligner's and the scheduler's sections. Their recorded input sums were updated by hand for
 that reason, and ``make synth`` still checked each elaboration against the
 top's.
 
@@ -367,11 +367,22 @@ worst row flag has +45 ps. The glue and the assembly took 3.6 minutes for
 the full build with a peak of 3.3 GB and 3.3 minutes with a peak of 3.0 GB
 for the lite build, each at two threads.
 
-The gain comes from the scheduler netlist. The aligner's netlist differs by
-7 cells and keeps the same ``word_o`` driver, and the scheduler, now given
-the slew, shortened the start-word arithmetic behind ``word_i``. Alone it
-misses (``make synth-unit-dsn_window_scheduler``) by 63 ps on ``word_i[4]``
-into ``u_flags.rows_q[223]``, with a total of -32,018 ps, and all 300
+The gain comes from the scheduler netlist, for two reasons. Since commit
+9a5beb8 the scheduler takes its sizes from the configuration, which changed
+the elaboration of ``dsn_sched_period`` and ``dsn_sched_addr`` though it is
+meant to leave the full build the same. To tell the two apart, the present
+RTL of the scheduler was also synthesized under the constraints of commit
+9a5beb8 and assembled with the aligner of that commit and the other units
+above (a control run, not in the table). That top misses by 44 ps at 255
+endpoints (total -4,583 ps), every one a row flag, on the same path through
+``word_o`` (43 loads, slew 565 ps) and nets of 256 and 255 loads. Alone that
+scheduler meets with +40 ps (520,306 cells) and gives ``word_i`` +212 ps.
+With the rewrite alone the top misses by 44 ps, and with the modeled net as
+well it meets with +33 ps, each from a single synthesis run of the
+scheduler. The aligner's netlist differs by 7 cells and keeps the same
+``word_o`` driver. Under the slew the scheduler alone misses
+(``make synth-unit-dsn_window_scheduler``) by 63 ps on ``word_i[4]`` into
+``u_flags.rows_q[223]``, with a total of -32,018 ps, and all 300
 endpoints that its log lists are row flags, so the number of failing
 endpoints is not known. Its layout estimate meets with +78 ps. Alone the
 word arrives at the end of its 560 ps budget and with the slew of 563 ps,

@@ -98,7 +98,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | CI time | about half an hour, and well under two hours on two cores | 2,205 s (37 minutes) for a `.ci/run` of this release (commit 936655b) on a clean clone limited to six cores (`taskset -c 2-7`, `CI_JOBS=6`) while a two-core run used the other two, with 11,123 s of processor time: lint and elaboration 192 s wall (210 s), proofs 973 s (982 s), mutant table 2,198 s (2,911 s), tests 2,081 s (7,006 s), coverage 4 s. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two runs that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. The coverage step of that run failed on the cover-point names of a module with type parameters, fixed in commit 9024bff (see Coverage). The two-core time of this release is in the known issues | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the lite netlist of commit f2c6353 (`make synth-lite`, 2,522,448 cells): the reset check of the whole netlist passes, with every control output known to cycle 5,068 and 1,243 receive client words looped back; `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. The whole lite netlist does not fit in one testbench build (about 18 GB by estimate), so it ran in parts, with RTL in the other units. The scheduler's part passes with our models of the sequential cells, after a race of the kit's flop models with the RTL decoders made it fail. On the full netlist of the same commit (`make synth`) the reset check passes as well (1,238 receive client words), and so does the RS decoder's part, the one part of the full build whose unit the lite build lacks; its other parts were not run (known issue) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-test-rsdecoder` |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget; the syndrome store not laid out, and the scheduler's layout stopped for lack of time after global placement | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
