@@ -769,7 +769,8 @@ nothing.
      - ID
      - RO
      - 0xD5EC0100
-     - Block identifier and version
+     - [31:16] block identifier 0xD5EC, [15:8] major version, [7:0] minor
+       version (1.0 for this release)
    * - 0x004
      - BUILD
      - RO
