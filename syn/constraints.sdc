@@ -72,13 +72,18 @@ if {![regexp {^\w+$} $unit]} {
 # estimate from spending that time. Once the tree is built its own delays count.
 switch -- $unit {
   dsn_window_scheduler -
-  dsn_syndrome_store {
+  dsn_window_scheduler_formal -
+  dsn_syndrome_store -
+  dsn_syndrome_store_formal {
     set_clock_latency 0 [get_clocks clk]
   }
 }
 
+# The two units laid out at the formal size (syn/formal) keep the budgets of the full
+# size, which are the ones their borders must meet in the product.
 switch -- $unit {
-  dsn_window_scheduler {
+  dsn_window_scheduler -
+  dsn_window_scheduler_formal {
     # Decoder responses leave the decoders' output registers after 98 ps and need
     # 2,239 ps from resp_i into the router's buffer and pick registers.
     set_input_budget [get_ports resp_i*] 462
@@ -101,7 +106,8 @@ switch -- $unit {
     set_output_delay -clock clk -max 2531 [get_ports arriving_slot_o*]
     set_output_delay -clock clk -max 1046 [get_ports col_slot_o*]
   }
-  dsn_syndrome_store {
+  dsn_syndrome_store -
+  dsn_syndrome_store_formal {
     # Updates leave the router's output registers after 99 ps and need 2,234 ps from
     # upd_i through the merges into the near and arriving-set queues.
     set_input_budget [get_ports upd_i*] 465
