@@ -59,6 +59,12 @@ SYN_UNITS := dsn_bch_decoder dsn_syndrome_store dsn_window_scheduler dsn_window_
              dsn_rx_aligner dsn_rx_deframer dsn_tx_framer dsn_sc_encoder dsn_sc_arrival \
              dsn_rs_decoder dsn_rs_encoder
 
+# Units laid out at the formal size, through wrappers that give the unit its port types
+# at that size. Each takes its own file list for synthesis and the equivalence reference.
+SYN_FORMAL_UNITS := dsn_syndrome_store_formal dsn_window_scheduler_formal
+$(foreach unit,$(SYN_FORMAL_UNITS),$(eval SYN_FILES_$(unit) := syn/formal/dsn_units_formal.f))
+syn_files = $(or $(SYN_FILES_$(1)),$(SYN_FILE_LIST))
+
 # Parameters that the top gives a unit where they differ from the unit's defaults, so that
 # a unit alone is built as the top instantiates it. make synth checks this.
 SYN_PARAMS_dsn_window_scheduler := OUTSTANDING=32
@@ -143,10 +149,10 @@ synth-unit-%:
 	rm -rf $(SYN_BUILD)/units/$*
 	mkdir -p $(SYN_BUILD)/units/$*
 	$(SYN_ELAB) --top $* $(addprefix -G ,$(SYN_PARAMS_$*)) -o $(SYN_BUILD)/units/$*/elaborated.v \
-	  -f $(SYN_FILE_LIST) > $(SYN_BUILD)/units/$*/elab.log 2>&1 \
+	  -f $(call syn_files,$*) > $(SYN_BUILD)/units/$*/elab.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/units/$*/elab.log; exit 1; }
 	$(call syn_inputs,$(SYN_BUILD)/units/$*/inputs.txt)
-	$(if $(filter $*,$(SYN_LARGE_UNITS)),$(SYN_LOCK)) env SYNTH_PARAMETERS="$(SYN_PARAMS_$*)" $(SYN_RUN) $* $(SYN_FILE_LIST) $(SYN_SDC) \
+	$(if $(filter $*,$(SYN_LARGE_UNITS)),$(SYN_LOCK)) env SYNTH_PARAMETERS="$(SYN_PARAMS_$*)" $(SYN_RUN) $* $(call syn_files,$*) $(SYN_SDC) \
 	  $(SYN_BUILD)/units/$* $(SYN_THREADS) > $(SYN_BUILD)/units/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/units/$*/synth.log; exit 1; }
 	sed -n '/^==== results/,/^==== cells/p' $(SYN_BUILD)/units/$*/synth.log
@@ -195,7 +201,7 @@ pnr-checks:
 # the summary at the end fails on any of them.
 PNR_UNITS ?= dsn_regs dsn_err_inserter dsn_bch_decoder dsn_rx_aligner dsn_rx_deframer \
              dsn_tx_rs_stage dsn_tx_framer dsn_sc_encoder dsn_rx_rs_stage dsn_sc_arrival \
-             dsn_window_memory dsn_window_scheduler dsn_syndrome_store
+             dsn_window_memory dsn_window_scheduler_formal dsn_syndrome_store_formal
 
 .PHONY: pnr-units pnr-summary
 
@@ -232,7 +238,7 @@ equiv:
 	mkdir -p $(EQ_DIR)/in
 	SYNTH_LIB_FILES="$(SYNTH_LIB_FILES)" $(GATESYN) ref --top $(PNR_UNIT) \
 	  $(addprefix --lib ,$(SYNTH_LIB_FILES)) --findings $(EQ_DIR)/in/ref.findings \
-	  -o $(EQ_DIR)/in/ref.v -f $(SYN_FILE_LIST) > $(EQ_DIR)/ref.log 2>&1
+	  -o $(EQ_DIR)/in/ref.v -f $(call syn_files,$(PNR_UNIT)) > $(EQ_DIR)/ref.log 2>&1
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(EQ_STAGES) $(EQ_DIR)/in/stages
 	{ echo "input_paths:"; \
