@@ -204,22 +204,44 @@ answer other than a proof.
 ``make pnr-units`` takes every unit of ``PNR_UNITS`` in turn, smallest first,
 through ``make pnr`` and ``make equiv``, and ``make pnr-summary`` then gives
 one line per unit and fails if any unit missed. The units are the ones that
-``make synth`` builds apart, with three changes. The register file
+``make synth`` builds apart, with four changes. The register file
 ``dsn_regs`` (with the performance monitor inside it) and the error inserter
 are laid out on their own, although ``make synth`` builds them as part of the
 top's logic. The RS codecs are laid out in their stage wrappers
 (``dsn_tx_rs_stage``, ``dsn_rx_rs_stage``), which add the delay line of the
 bypassed word. The sixteen component decoders are laid out as one
-``dsn_bch_decoder``.
+``dsn_bch_decoder``. The syndrome store and the scheduler are laid out at
+the formal size, as described below.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
 The whole top is far too large for one layout, and the syndrome store (about
-800,000 cells) and the scheduler (about 510,000) are the largest units. We
-tried which smaller values of ``dsn_fec_pkg::dsn_cfg_t`` build, by elaborating
-each large unit with the value set in the package and synthesizing the ones
-that elaborated:
+800,000 cells) and the scheduler (about 510,000) are the largest units. At
+the full size neither fits in the time we have for a layout run: the
+scheduler's layout was stopped after 39 minutes at the start of the resizing
+after global placement, which alone took 33 minutes and 5.2 GB (see What was
+not run), and the store is half as large again. These two units are
+therefore laid out at the formal size of the specification
+(``DSN_CFG_FORMAL``: 16 x 16 blocks, GF(2^5), t = 2, four lanes), the size
+that the specification already defines for the proofs of the decode core.
+
+Each unit is laid out through a wrapper in ``syn/formal``
+(``dsn_syndrome_store_formal``, ``dsn_window_scheduler_formal``). The wrapper
+holds one instance of the unit with the parameters that
+``dsn_sc_decode_core`` gives it at that size, and its ports have the unit's
+names and the types of that size (``dsn_unit_formal_pkg``). It adds no
+logic. Because the port names are kept, the border budgets of
+``syn/constraints.sdc`` apply to the wrappers as they stand. These budgets
+are the figures of the full-size units, and we keep them because they are
+what the units must meet in the product. Synthesis and the reference of
+``make equiv`` read the wrappers from ``syn/formal/dsn_units_formal.f``, and
+``make synth`` still builds both units at the full size.
+
+Before the scheduler took its sizes from the configuration, we tried which
+smaller values of ``dsn_fec_pkg::dsn_cfg_t`` build, by elaborating each large
+unit with the value set in the package and synthesizing the ones that
+elaborated:
 
 .. list-table::
    :header-rows: 1
@@ -252,11 +274,44 @@ that elaborated:
 
 The window memory, the arrival unit and the encoder read no field of the
 struct, so they elaborate to the same unit at every size, and only the full
-size exists for them. The scheduler builds at the full size only. The store
-builds at every size we tried, but misses at each of them on the same path as
-at the full size (``upd_i`` into a lane, see Failing paths), which is its
-input budget and does not shrink with the store. The component decoder at the
-formal size takes the t = 2 locator, which is not the one of the product.
+size exists for them. In those runs the store missed at every size on the
+same path as at the full size (``upd_i`` into a lane, see Failing paths),
+which is its input budget and does not shrink with the store. The component
+decoder at the formal size takes the t = 2 locator, which is not the one of
+the product.
+
+On this tree both wrappers synthesize at the formal size under the present
+constraints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit at the formal size
+     - Cells
+     - Registers
+     - Port bits
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``dsn_syndrome_store_formal``
+     - 31,295
+     - 5,116
+     - 1,109
+     - +472
+     - ``read_entry_i`` through the read multiplexer to ``read_state_o``
+   * - ``dsn_window_scheduler_formal``
+     - 34,865
+     - 8,515
+     - 1,398
+     - +242
+     - ``word_i`` into the row flags (``u_flags.rows_q``)
+
+These are ``make synth-unit-dsn_syndrome_store_formal`` and
+``make synth-unit-dsn_window_scheduler_formal``, 14 s and 17 s each at two
+threads. The store's ``upd_i`` now meets with +569 ps. The paths that miss
+at the full size run through nets of hundreds of loads and 510-row compares,
+which are short at the formal size, so a clean layout at this size shows
+that the units' structure routes and closes at both corners, not that the
+full-size units do.
 
 Results
 -------
@@ -837,11 +892,46 @@ with a peak of 6.3 GB:
      - 0
      - 0
      - proved
+   * - ``dsn_syndrome_store_formal`` (formal size)
+     - routed, GDS
+     - 34,837
+     - +370 / +672
+     - +17 / +10
+     - 0
+     - 0
+     - proved
+   * - ``dsn_window_scheduler_formal`` (formal size)
+     - routed, GDS
+     - 39,418
+     - +143 / +288
+     - +18 / +7
+     - 0
+     - 0
+     - proved
 
 Cells after layout count standard cells with tap cells and without fill.
 The arrival unit has 17,595 port bits, and at the usual 40% utilization its
 die edge has room for only 13,128 pins, so ``syn/config.mk`` places it at 20%.
 The scheduler has 26,922 port bits and is placed at 15%.
+
+The store and the scheduler were laid out at the formal size (see Reduced
+sizes) with
+``make pnr-units PNR_UNITS="dsn_syndrome_store_formal dsn_window_scheduler_formal" PNR_CORES=2 SYN_THREADS=2``,
+which took 568 s for both: 3:25 for the store's synthesis and layout and
+37 s for its proof, 4:43 and 42 s for the scheduler. Both take the usual
+40% utilization, in dies of 108 µm and 117 µm on a side, and neither needed
+a setting of its own. Detailed routing left no violation after its sixth
+round in both. An earlier run of ``make pnr-only`` and ``make equiv``
+on each, with one core each and both at once, gave the same figures, with
+peaks of 0.67 GB and 0.71 GB in layout and 0.67 GB and 0.81 GB in the
+proofs. The scheduler's worst setup
+path at the slow corner is ``upd_o``, which must leave by 465 ps for the
+store's ``upd_i`` budget and leaves at 322 ps. The store's is the path from
+``read_entry_i`` through the read multiplexer to ``read_state_o``, which has
+no register and takes both port budgets. These layouts hold the full-size
+border budgets, but the full-size units' long paths are much shorter at
+this size, so they do not show that the full-size units route or meet
+timing.
 
 The window memory has 31 macros (20 ``fakeram7_256x256`` and 11
 ``fakeram7_256x32``), each with every pin on one edge, 525 of them on a wide
@@ -1347,8 +1437,8 @@ What was not run
   of the store, the scheduler, the decoder, the aligner and the arrival unit
   made with the border budgets, so its figures above are those of the
   common budgets.
-- Layout was run for every unit but the syndrome store and the scheduler,
-  so ``make pnr-units``, which lists them, fails. A layout of the scheduler
+- The syndrome store and the scheduler were laid out at the formal size
+  only (see Reduced sizes). A layout of the scheduler
   at full size, on the netlist that meets alone, was started
   (``make pnr-only PNR_UNIT=dsn_window_scheduler`` with ``PNR_CORES=2``, a
   die of 692 µm at 15% utilization) and stopped for lack of time after
@@ -1356,11 +1446,15 @@ What was not run
   placement alone took 33 minutes with a peak of 5.2 GB. It ended with the
   worst 1% of the die at 1.12 times the routing target (1.96 early on) and
   a worst slack of -425 ps in the placer's own timing, before any repair.
-  Whether the scheduler routes and meets timing at both corners is
-  therefore not known.
-- The store was not laid out. Alone it still misses on ``upd_i`` in the
-  reported slack, and a layout of about 800,000 cells was not tried in the
-  time and memory we had.
+  Whether the scheduler routes and meets timing at both corners at the full
+  size is therefore not known.
+- The store was not laid out at the full size. Alone at that size it still
+  misses on ``upd_i`` in the reported slack, and a layout of about 800,000
+  cells was not tried in the time and memory we had.
+- ``make pnr-units`` was not run over its whole list on this tree. Only the
+  two formal-size units went through it, and the other eleven figures are
+  those of the runs above. The window memory alone needs about 45 minutes
+  and a peak of 6.5 GB.
 - The arrival unit carries the far side of the scheduler's ``col_load_i``
   budget (``col_load_o`` must arrive within 709 ps) but was not laid out
   again with it. Its synthesis with that budget
@@ -1374,10 +1468,6 @@ What was not run
   at 40% utilization it was stopped in global routing after its repair had
   left an overflow of 31,686 tracks. The layout in the table above is the
   first one of this RTL to finish.
-- The store was not laid out at a reduced size. Selecting one needs a
-  configuration value in the package that the layout's file list can pick,
-  which is not there yet, and the store misses its input budget at every
-  size that builds (see Reduced sizes).
 - On the netlist of commit 6103fff the top-level test ran in three of the
   seven parts, and the reset check did not finish (see Gate-level
   simulation).

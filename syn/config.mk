@@ -39,6 +39,9 @@ ifeq ($(DESIGN_NAME),dsn_window_scheduler)
 export CORE_UTILIZATION = 15
 endif
 
+# The store and the scheduler are laid out at the formal size, where they have 1,109
+# and 1,398 port bits, so their wrappers take the usual utilization.
+
 # The window memory's 31 macros have their pins on one edge (525 on each wide one).
 # With the usual halo, which the macro placer keeps only on the pin side, they were
 # packed about 3 um apart with pins facing the next macro's back, and global routing
