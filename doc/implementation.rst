@@ -221,7 +221,9 @@ The whole top is far too large for one layout, and the syndrome store (about
 the full size neither fits in the time we have for a layout run: the
 scheduler's layout was stopped after 39 minutes at the start of the resizing
 after global placement, which alone took 33 minutes and 5.2 GB (see What was
-not run), and the store is half as large again. These two units are
+not run), and the store is half as large again. Alone at the full size the
+store misses by 113 ps on ``upd_i`` and the scheduler by 63 ps on ``word_i``
+in the reported slack (see Results). These two units are
 therefore laid out at the formal size of the specification
 (``DSN_CFG_FORMAL``: 16 x 16 blocks, GF(2^5), t = 2, four lanes), the size
 that the specification already defines for the proofs of the decode core.
