@@ -2,8 +2,8 @@ Implementation
 ==============
 
 Daisen-FEC is synthesized for ASAP7 at the slow corner and laid out with the
-stock OpenROAD flow scripts. The whole top comes to about 3.4 million
-cells, 1.3 million of them in the syndrome store, so layout takes one unit
+stock OpenROAD flow scripts. The whole top comes to about 2.8 million
+cells, 0.8 million of them in the syndrome store, so layout takes one unit
 at a time from one config (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). The commands of the synthesis tool, the router and the equivalence checker are
 kept in ``tools/``, whose README gives their versions.
