@@ -70,8 +70,9 @@ gate-sim: gate-netlist
 	done; \
 	if [ $$status = 0 ]; then echo "gate-sim: passed"; else echo "gate-sim: failed"; fi; exit $$status
 
-# Fails plainly on a missing netlist, unit netlist or cell model. The unit list is
-# replaced in one step, because parts can run side by side (make -j2 gate-test-NAME ...).
+# Fails plainly on a missing netlist, unit netlist or cell model, and on a unit of the
+# parts that the unit list leaves out. The unit list is replaced in one step, because
+# parts can run side by side (make -j2 gate-test-NAME ...).
 gate-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "gate-sim: FLOW_HOME is not set"; exit 1; }
 	@for file in $(GATE_CELLS); do test -f $$file || { echo "gate-sim: no cell models $$file"; exit 1; }; done
@@ -89,6 +90,9 @@ gate-netlist:
 	  parts=0; for taken in $(foreach part,$(GATE_ALL_PARTS),$(GATE_UNITS_$(part))); do \
 	    [ $$taken = $$unit ] && parts=$$((parts + 1)); done; \
 	  [ $$parts = 1 ] || { echo "gate-sim: unit $$unit is in $$parts parts, not one"; exit 1; }; \
+	done; \
+	for unit in $(foreach part,$(GATE_ALL_PARTS),$(GATE_UNITS_$(part))); do \
+	  grep -q "/$$unit\.v$$" $(GATE_BUILD)/units.txt || { echo "gate-sim: no netlist of unit $$unit in $(GATE_NETLIST)/units.txt"; exit 1; }; \
 	done
 	@echo "gate-sim: netlist $(GATE_GLUE) with $$(wc -l < $(GATE_BUILD)/units.txt) unit netlists"
 
