@@ -1017,8 +1017,134 @@ build folder, because the glue netlist instantiates it without parameters.
 the tree the netlist was synthesized from, and ``GATE_NETLIST`` and
 ``GATE_ROOT`` can point at a netlist that another tree made.
 
-The netlists of commit f2c6353 (in the whole-top table) are the ones of
-this tree. Each part ran
+The netlists of commit 632ea35 (the first two lines of the whole-top table)
+are the ones of this tree, whose RTL has not changed since that commit. They
+come from the whole-top timing run of that commit and were not synthesized
+again. Before the runs we elaborated this tree's RTL for both builds, as
+``make synth`` does, and compared the result with what each netlist was made
+from. Both glue elaborations are identical to this tree's, every module of
+each of the thirteen unit elaborations equals the module of that name in the
+elaboration of its build (``tools/same_modules.tcl``, which does find the
+changed scheduler modules of the f2c6353 netlists), and the sums of script,
+constraints and libraries beside every netlist equal this tree's. Only the
+scheduler, the aligner and the two glue netlists were synthesized on commit
+632ea35. The other eleven unit netlists are earlier runs whose elaboration
+is the same, and their sum files are dated after the netlists, so for those
+eleven the sums do not show what their synthesis read. The constraints
+changed in between only for the scheduler, the store and the aligner, and
+constraints do not change what a netlist computes. The transmit framer and
+the RS codecs of the full build are its own netlists. Its other units are
+the same files as the lite build's, the component decoder included.
+
+Each part ran ``loop_ber1e-3_full`` with seed 1, for 10,743 cycles in the
+lite build and 10,748 in the full build, with this tree's RTL in the units
+outside the part. In every part the line flipped 3,955 bits and the
+receiver gave 6,632 client words equal to the model in data and flags,
+6,255 of them inside the latency check at 2,553 cycles. Of the 472 payload
+bits in error, 457 came in the warm-up and 15 in the last five blocks,
+which the test leaves out, and none in the 2,380 words between, so the
+decoders corrected every error they were given there. The runs went one at
+a time on a shared six-core machine at a load of about 5 to 10. Builds give
+the time of the whole build and the peak of its first step, and peaks are
+resident memory. The lite parts were started with
+``make gate-test-NAME GATE_CONFIG=lite`` and the netlist and build folder
+of ``make gate-sim-lite``, which is what that target runs one after
+another, and the full parts with ``make gate-test-NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Build
+     - Run
+     - Result
+   * - Reset check, lite (``make gate-reset-lite``)
+     - Whole lite top (2,517,860 cells)
+     - 80 s and 4.0 GB with the run
+     - 5,068 cycles
+     - Pass. Every control output known from the end of reset to cycle
+       5,068, ID read as 0xD5EC0100, 4,764 line words looped back and 1,243
+       receive client words
+   * - Reset check, full (``make gate-reset``)
+     - Whole full top (2,839,165 cells)
+     - 159 s and 4.5 GB with the run
+     - 5,068 cycles
+     - Pass. As above, with 4,759 line words and 1,238 receive client words
+   * - Lite part ``misc`` (``make gate-test-misc GATE_CONFIG=lite``)
+     - Sixteen component decoders, transmit framer, deframer and aligner
+       (326,904 cells)
+     - 27 s, 1.7 GB
+     - 75 cycles/s, 0.5 GB
+     - Pass
+   * - Lite part ``scheduler``
+     - Window scheduler (510,327 cells)
+     - 154 s, 4.4 GB
+     - 597 cycles/s, 2.1 GB
+     - Pass
+   * - Lite part ``memory``
+     - Window memory (378,529 cells)
+     - 65 s, 2.7 GB
+     - 90 cycles/s, 1.0 GB
+     - Pass
+   * - Lite part ``store``
+     - Syndrome store (794,306 cells)
+     - 101 s, 5.8 GB
+     - 164 cycles/s, 3.9 GB
+     - Pass
+   * - Lite part ``arrival``
+     - Arrival syndromes (272,776 cells)
+     - 45 s, 2.2 GB
+     - 52 cycles/s, 0.7 GB
+     - Pass
+   * - Lite part ``encoder``
+     - Staircase encoder (231,946 cells)
+     - 58 s, 2.1 GB
+     - 42 cycles/s, 0.6 GB
+     - Pass
+   * - Full part ``misc`` (``make gate-test-misc``)
+     - Sixteen component decoders, transmit framer, RS encoder, deframer
+       and aligner (364,922 cells)
+     - 47 s, 2.1 GB
+     - 53 cycles/s, 0.6 GB
+     - Pass
+   * - Full part ``rsdecoder``
+     - RS decoder (267,373 cells)
+     - 45 s, 2.2 GB
+     - 83 cycles/s, 0.6 GB
+     - Pass. The test runs in staircase mode, so the RS decoder corrects
+       nothing in it
+   * - Full part ``scheduler``
+     - Window scheduler (510,327 cells)
+     - 164 s, 4.5 GB
+     - 279 cycles/s, 1.9 GB
+     - Pass
+   * - Full part ``memory``
+     - Window memory (378,529 cells)
+     - 67 s, 2.8 GB
+     - 73 cycles/s, 1.1 GB
+     - Pass
+   * - Full part ``store``
+     - Syndrome store (794,306 cells)
+     - 119 s, 5.8 GB
+     - 98 cycles/s, 3.8 GB
+     - Pass
+   * - Full part ``encoder``
+     - Staircase encoder (231,946 cells)
+     - 54 s, 2.2 GB
+     - 37 cycles/s, 0.6 GB
+     - Pass
+   * - Full part ``arrival``
+     - Arrival syndromes (272,776 cells)
+     - 63 s, 2.2 GB
+     - 55 cycles/s, 0.7 GB
+     - Pass
+
+The part cells are the sums of the unit netlists' own counts, without the
+glue (3,096 cells in the lite build, 19,012 in the full build).
+
+The netlists of commit f2c6353, before the router, the group budget and the
+formal-size rewrites, ran as follows. Each part ran
 ``loop_ber1e-3_full`` with seed 1 for 10,743 cycles, with the RTL of the
 same commit in the units outside the part. In every part that passed, the
 line flipped 3,955 bits and the receiver gave 6,632 client words equal to
@@ -1335,9 +1461,9 @@ What was not run
   from one such run on commit 6103fff, in which the store, the scheduler and
   both RS codecs were synthesized again and every other unit's netlist was
   taken from an earlier run whose elaboration matched.
-- The whole lite netlist was not built into one testbench, because by the
-  estimate above it needs about 18 GB, so the top-level test ran on it in
-  six parts. Unit netlists meet each other only in the reset check, which
+- Neither whole netlist was built into one testbench, because by the
+  estimate above the lite one alone needs about 18 GB, so the top-level test
+  ran in six parts of the lite netlist and seven of the full one. Unit netlists meet each other only in the reset check, which
   runs the whole netlist with the kit's cell models and checks only that the
   control outputs are known, so a race like the one of the scheduler's part
   between two netlist units on different clocks would not show there.
@@ -1381,7 +1507,7 @@ What was not run
 - On the netlist of commit 6103fff the top-level test ran in three of the
   seven parts, and the reset check did not finish (see Gate-level
   simulation).
-- Gate-level simulation ran on the synthesized netlist only, not on routed
-  netlists, and without timing. The top-level test ran on each of the seven
-  parts, with RTL for the units outside each part, never on the whole
-  netlist at once, and only at BER 0.
+- Gate-level simulation ran on the synthesized netlists only, not on routed
+  netlists, and without timing. The top-level test ran in each part, with
+  RTL for the units outside it, never on a whole netlist at once, and only
+  as ``loop_ber1e-3_full`` with seed 1.

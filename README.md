@@ -97,7 +97,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the six-core `.ci/run` of this release (2,198 s wall, 2,911 s of processor time) and again in its two-core run. Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
 | CI time | about half an hour, and well under two hours on two cores | Every step passed in each of three `.ci/run`s of this release on clean clones with an empty HOME. On two cores (`taskset -c 0,1`, `CI_JOBS=2`, commit 45b1652): 6,537 s (109 minutes) with 12,907 s of processor time, mutant table 2,963 s wall (2,991 s), proofs 924 s (928 s), lint and elaboration 279 s (264 s), tests 6,531 s (8,712 s), coverage 5 s; the cover-point fix of commit 9024bff was copied into that clone before its coverage step, and the later commits change constraints, documents and four mutant line numbers. On the other six cores (`taskset -c 2-7`, `CI_JOBS=6`): 2,205 s (37 minutes) with 11,123 s of processor time on commit 936655b (lint and elaboration 192 s wall, proofs 973 s, mutants 2,198 s, tests 2,081 s; its coverage step failed on the cover-point names, fixed in 9024bff), and 2,938 s (49 minutes) with 13,862 s on commit 5c243b7, while a synthesis run shared those cores. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two releases that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. No run on all eight cores of an otherwise idle machine was made | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
-| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the lite netlist of commit f2c6353 (`make synth-lite`, 2,522,448 cells): the reset check of the whole netlist passes, with every control output known to cycle 5,068 and 1,243 receive client words looped back; `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. The whole lite netlist does not fit in one testbench build (about 18 GB by estimate), so it ran in parts, with RTL in the other units. The scheduler's part passes with our models of the sequential cells, after a race of the kit's flop models with the RTL decoders made it fail. On the full netlist of the same commit (`make synth`) the reset check passes as well (1,238 receive client words), and so does the RS decoder's part, the one part of the full build whose unit the lite build lacks; its other parts were not run (known issue) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-test-rsdecoder` |
+| Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35, whose RTL is that of this tree (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
 | Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget; the syndrome store not laid out, and the scheduler's layout stopped for lack of time after global placement | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME` |
 
@@ -120,7 +120,7 @@ runner fails on any other failure and on a listed test that passes.
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On two cores `.ci/run` took 109 minutes, under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour. It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
-| Gate-level netlist of this tree | The lite netlist of commit f2c6353 passed its reset check and `loop_ber1e-3_full` in all six of its parts (`make gate-reset-lite`, `make gate-sim-lite`), and the full netlist of the same commit passed its reset check (`make gate-reset`). Five of the lite parts passed with the kit's cell models and the scheduler's with our own models (`dv/gate/asap7_seq_models.v`), which the parts now use; the misc part passed with both. With the kit's models the scheduler's part fails in cycle 2,071 on the RTL decoders' assertions, because the kit's flops change their outputs before an RTL flop on a gated clock samples them. Of the full netlist's own parts only the RS decoder's was run, and it passed (`make gate-test-rsdecoder`, in staircase mode, so the RS decoder corrects nothing). Its window memory, store, encoder, scheduler, arrival, decoder, deframer and aligner netlists are the same files as the lite build's, so they passed in the lite parts, but with the lite glue around them. Its transmit framer, RS encoder and glue ran only in its reset check. The lite build is the one that meets the gate-level requirement here |
+| Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part sample its netlist's requests a step late and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
