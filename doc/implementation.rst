@@ -1114,6 +1114,14 @@ another, and the full parts with ``make gate-test-NAME``.
      - 83 cycles/s, 0.6 GB
      - Pass. The test runs in staircase mode, so the RS decoder corrects
        nothing in it
+   * - Full part ``rsdecoder`` with ``rs_8_errors``
+       (``make gate-test-rsdecoder GATE_TEST=rs_8_errors``)
+     - RS decoder
+     - 61 s, 2.2 GB
+     - 71,709 cycles, 37 cycles/s, 0.6 GB
+     - Pass. 63,546 receive words in RS mode equal to the model, with up to
+       eight byte errors in a codeword corrected and the 60 words of the
+       row with nine flagged uncorrectable
    * - Full part ``scheduler``
      - Window scheduler (510,327 cells)
      - 164 s, 4.5 GB
@@ -1510,4 +1518,6 @@ What was not run
 - Gate-level simulation ran on the synthesized netlists only, not on routed
   netlists, and without timing. The top-level test ran in each part, with
   RTL for the units outside it, never on a whole netlist at once, and only
-  as ``loop_ber1e-3_full`` with seed 1.
+  as ``loop_ber1e-3_full`` with seed 1, besides ``rs_8_errors`` in the RS
+  decoder's part. The full ``misc`` part, which holds the RS encoder, did
+  not run a test in RS mode.

@@ -120,7 +120,7 @@ runner fails on any other failure and on a listed test that passes.
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On two cores `.ci/run` took 109 minutes, under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour. It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
-| Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. |
+| Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
