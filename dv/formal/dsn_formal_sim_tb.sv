@@ -235,6 +235,161 @@ module dsn_formal_sim_tb;
     end
   end
 
+  // Decode sequencer at the formal size, with its results returned a decoder latency after
+  // each issue
+  localparam dsn_cfg_t ISSUE_CFG = DSN_CFG_FORMAL;
+  localparam int unsigned ISSUE_GROUPS = groups_per_set(ISSUE_CFG);
+  localparam int unsigned ISSUE_TAGS = dsn_sched_pkg::TAGS;
+  localparam int unsigned ISSUE_SLOTS = dsn_sched_pkg::SLOTS;
+
+  dsn_sched_pkg::cycle_t issue_cycle;
+  logic issue_period_start;
+  dsn_sched_pkg::cycle_t issue_period_cycle;
+  dsn_sched_pkg::tag_t issue_newest_tag;
+  logic issue_flush;
+  logic [3:0] issue_passes;
+  logic [3:0] issue_veto_passes;
+  logic [ISSUE_TAGS-1:0] issue_rec_valid;
+  logic [ISSUE_TAGS-1:0][2:0] issue_rec_block;
+  logic [ISSUE_TAGS-1:0] issue_rec_protected;
+  logic [ISSUE_TAGS-1:0] issue_rec_sound;
+  logic [ISSUE_TAGS-1:0] issue_rec_chain;
+  logic [ISSUE_TAGS-1:0] issue_rec_frozen;
+  logic [ISSUE_TAGS-1:0] issue_rec_complete;
+  dsn_sched_pkg::cycle_t [ISSUE_TAGS-1:0] issue_rec_complete_cycle;
+  logic [ISSUE_TAGS-1:0] issue_rec_loaded;
+  dsn_sched_pkg::slot_t [ISSUE_TAGS-1:0] issue_tag_slot;
+  logic [ISSUE_TAGS-1:0] issue_tag_mapped;
+  logic [ISSUE_SLOTS-1:0][ISSUE_GROUPS-1:0] issue_group_nonzero;
+  logic [ISSUE_SLOTS-1:0][ISSUE_GROUPS-1:0] issue_group_active;
+  logic [ISSUE_SLOTS-1:0] issue_slot_busy;
+  logic [BCH_LATENCY-1:0] issue_back_valid;
+  dsn_sched_pkg::slot_t [BCH_LATENCY-1:0] issue_back_slot;
+  dsn_sched_pkg::slot_t [BCH_LATENCY-1:0] issue_back_prev;
+  dsn_sched_pkg::slot_t [BCH_LATENCY-1:0] issue_back_next;
+  logic [BCH_LATENCY-1:0] issue_back_has_prev;
+  logic [BCH_LATENCY-1:0] issue_back_has_next;
+
+  dsn_sched_issue_props #(
+      .CFG(ISSUE_CFG)
+  ) u_issue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cycle_i             (issue_cycle),
+      .period_start_i      (issue_period_start),
+      .period_cycle_i      (issue_period_cycle),
+      .newest_tag_i        (issue_newest_tag),
+      .flush_i             (issue_flush),
+      .passes_i            (issue_passes),
+      .veto_passes_i       (issue_veto_passes),
+      .rec_valid_i         (issue_rec_valid),
+      .rec_block_i         (issue_rec_block),
+      .rec_protected_i     (issue_rec_protected),
+      .rec_sound_i         (issue_rec_sound),
+      .rec_chain_i         (issue_rec_chain),
+      .rec_frozen_i        (issue_rec_frozen),
+      .rec_complete_i      (issue_rec_complete),
+      .rec_complete_cycle_i(issue_rec_complete_cycle),
+      .rec_loaded_i        (issue_rec_loaded),
+      .tag_slot_i          (issue_tag_slot),
+      .tag_mapped_i        (issue_tag_mapped),
+      .group_nonzero_i     (issue_group_nonzero),
+      .group_active_i      (issue_group_active),
+      .slot_busy_i         (issue_slot_busy),
+      .own_done_i          (issue_back_valid[BCH_LATENCY-1]),
+      .own_slot_i          (issue_back_slot[BCH_LATENCY-1]),
+      .route_done_i        (issue_back_valid[BCH_LATENCY-1]),
+      .route_prev_i        (issue_back_prev[BCH_LATENCY-1]),
+      .route_next_i        (issue_back_next[BCH_LATENCY-1]),
+      .route_has_prev_i    (issue_back_has_prev[BCH_LATENCY-1]),
+      .route_has_next_i    (issue_back_has_next[BCH_LATENCY-1]),
+      .flip_done_i         (issue_back_valid[BCH_LATENCY-1])
+  );
+
+  // Own clears, crossing updates and flips of every issued group come back together
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_back_valid <= '0;
+    end else begin
+      issue_back_valid <= {issue_back_valid[BCH_LATENCY-2:0], u_issue.issue.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_back_slot     <= {issue_back_slot[BCH_LATENCY-2:0], u_issue.issue.slot};
+    issue_back_prev     <= {issue_back_prev[BCH_LATENCY-2:0], u_issue.issue.prev_slot};
+    issue_back_next     <= {issue_back_next[BCH_LATENCY-2:0], u_issue.issue.next_slot};
+    issue_back_has_prev <= {issue_back_has_prev[BCH_LATENCY-2:0], u_issue.issue.has_prev};
+    issue_back_has_next <= {issue_back_has_next[BCH_LATENCY-2:0], u_issue.issue.has_next};
+  end
+
+  // Periods of 128 to 191 cycles, each with a new block. The five newest blocks keep their
+  // slots from period to period. Block records and the store view change only while the
+  // sequencer is idle with nothing in flight. A block shows frozen only while nothing is on
+  // its way into its slot, as the sequencer's own assertions ask.
+  int unsigned issue_period_left;
+  int unsigned issue_slot_base;
+  logic [ISSUE_TAGS-1:0] issue_frozen_pick;
+  logic [ISSUE_TAGS-1:0] issue_mapped_pick;
+  int unsigned issue_busy_left[ISSUE_SLOTS];
+
+  task automatic drive_issue();
+    logic settled;
+    issue_cycle = issue_cycle + 1'b1;
+    issue_period_start = 1'b0;
+    if (issue_period_left == 0) begin
+      issue_period_start = 1'b1;
+      issue_period_cycle = issue_cycle;
+      issue_period_left  = $urandom_range(191, 128);
+      issue_newest_tag   = issue_newest_tag + 1'b1;
+      issue_slot_base    = (issue_slot_base + 1) % ISSUE_SLOTS;
+    end else begin
+      issue_period_left--;
+    end
+    issue_flush = $urandom_range(1999) == 0;
+    settled = u_issue.idle && u_issue.u_issue.own_token_q == '0
+        && u_issue.u_issue.token_q == '0 && issue_back_valid == '0;
+    if (settled && $urandom_range(3) == 0) begin
+      for (int unsigned tag = 0; tag < ISSUE_TAGS; tag++) begin
+        issue_rec_valid[tag]     = $urandom_range(7) != 0;
+        issue_rec_block[tag]     = 3'(tag);
+        issue_rec_protected[tag] = $urandom_range(3) != 0;
+        issue_rec_sound[tag]     = $urandom_range(3) != 0;
+        issue_rec_chain[tag]     = $urandom_range(7) == 0;
+        issue_frozen_pick[tag]   = $urandom_range(3) == 0;
+        issue_rec_complete[tag]  = $urandom_range(3) != 0;
+        issue_rec_complete_cycle[tag] =
+            issue_period_cycle + dsn_sched_pkg::cycle_t'($urandom_range(20));
+        issue_rec_loaded[tag]    = $urandom_range(7) != 0;
+        issue_mapped_pick[tag]   = $urandom_range(7) != 0;
+      end
+      for (int unsigned slot = 0; slot < ISSUE_SLOTS; slot++) begin
+        issue_group_nonzero[slot] = ISSUE_GROUPS'($urandom);
+        issue_group_active[slot]  = issue_group_nonzero[slot] & ISSUE_GROUPS'($urandom);
+      end
+      issue_passes      = 4'($urandom_range(4));
+      issue_veto_passes = 4'($urandom_range(2));
+    end
+    // A crossing update sits in the store queues for up to four cycles after the router
+    for (int unsigned slot = 0; slot < ISSUE_SLOTS; slot++) begin
+      issue_busy_left[slot] = (issue_busy_left[slot] > 0) ? issue_busy_left[slot] - 1 : 0;
+      if (issue_back_valid[BCH_LATENCY-1]
+          && ((issue_back_has_prev[BCH_LATENCY-1] && issue_back_prev[BCH_LATENCY-1] == slot)
+          || (issue_back_has_next[BCH_LATENCY-1] && issue_back_next[BCH_LATENCY-1] == slot))) begin
+        issue_busy_left[slot] = $urandom_range(4);
+      end
+      issue_slot_busy[slot] = issue_busy_left[slot] > 0;
+    end
+    for (int unsigned tag = 0; tag < ISSUE_TAGS; tag++) begin
+      int unsigned distance;
+      distance = 32'(3'(issue_newest_tag - 3'(tag)));
+      issue_tag_mapped[tag] = distance < ISSUE_SLOTS && issue_mapped_pick[tag];
+      issue_tag_slot[tag] = dsn_sched_pkg::slot_t'((issue_slot_base + ISSUE_SLOTS - distance % ISSUE_SLOTS) % ISSUE_SLOTS);
+      issue_rec_frozen[tag] = issue_frozen_pick[tag] && !issue_slot_busy[issue_tag_slot[tag]]
+          && u_issue.u_issue.own_token_q[issue_tag_slot[tag]] == '0;
+    end
+  endtask
+
   // Store stimulus within the scheduler's promises. An own clear carries the entry's
   // present state and meets no other write of its set, rows that land in this cycle
   // included, as the store's own assertions ask. A lane takes one row of each block parity
@@ -339,6 +494,7 @@ module dsn_formal_sim_tb;
   int unsigned flip_drains;
   int unsigned departures;
   int unsigned store_checks;
+  int unsigned issues;
 
   task automatic tally(input bch_resp_t response, input logic injected, ref int unsigned corrected,
                        ref int unsigned corrected_injected);
@@ -360,6 +516,33 @@ module dsn_formal_sim_tb;
     flip_drains = 0;
     departures = 0;
     store_checks = 0;
+    issues = 0;
+    issue_cycle = '0;
+    issue_period_start = 1'b0;
+    issue_period_cycle = '0;
+    issue_period_left = 0;
+    issue_slot_base = 0;
+    issue_busy_left = '{default: 0};
+    issue_frozen_pick = '0;
+    issue_mapped_pick = '0;
+    issue_newest_tag = '0;
+    issue_flush = 1'b0;
+    issue_passes = 4'd2;
+    issue_veto_passes = 4'd1;
+    issue_rec_valid = '0;
+    issue_rec_block = '0;
+    issue_rec_protected = '0;
+    issue_rec_sound = '0;
+    issue_rec_chain = '0;
+    issue_rec_frozen = '0;
+    issue_rec_complete = '0;
+    issue_rec_complete_cycle = '0;
+    issue_rec_loaded = '0;
+    issue_tag_slot = '0;
+    issue_tag_mapped = '0;
+    issue_group_nonzero = '0;
+    issue_group_active = '0;
+    issue_slot_busy = '0;
     update_watch_slot = '0;
     update_watch_entry = '0;
     store_tag_mapped = '0;
@@ -461,6 +644,8 @@ module dsn_formal_sim_tb;
       store_checks += 32'(u_store.reset_seen && !store_slot_busy[store_watch_slot]
           && u_store.expected != '0);
       drive_store();
+      issues += 32'(u_issue.issue.valid);
+      drive_issue();
       // Half the runs between resets push staircase flips only, the others mix in RS flips
       flip_drains += 32'(flip_sc_idle && !u_window_rmw.rs_seen && u_window_rmw.expected != '0);
       if (!rst_n) begin
@@ -489,9 +674,10 @@ module dsn_formal_sim_tb;
     $display("store queue: %0d pops, window flips: %0d drains, departures: %0d", update_pops,
              flip_drains, departures);
     $display("syndrome store: %0d nonzero settled checks", store_checks);
+    $display("decode sequencer: %0d issued groups", issues);
     if (formal_injected == 0 || full_injected == 0 || formal_corrected == formal_injected
         || fifo_pops == 0 || update_pops == 0 || flip_drains == 0 || departures == 0
-        || store_checks == 0) begin
+        || store_checks == 0 || issues == 0) begin
       $error("formal wrappers: stimulus did not reach corrected responses");
     end
     $finish;

@@ -21,7 +21,10 @@ FORMAL_PROOFS := \
 	bch_decoder.order_full \
 	window_rmw.small \
 	reset_sync.stages_2 \
-	reset_sync.stages_3
+	reset_sync.stages_3 \
+	sched_issue.row_formal \
+	sched_issue.row_full \
+	sched_issue.row_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
 # smaller depth and with other targets, the unbounded store proofs, and the departure proof
@@ -49,6 +52,7 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
 	rtl/dsn_sched_pkg.sv \
+	rtl/dsn_sched_issue.sv \
 	rtl/dsn_clock_gate.sv \
 	rtl/dsn_store_merge.sv \
 	rtl/dsn_store_queue.sv \
@@ -63,6 +67,7 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/dsn_window_departure_props.sv \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
 	$(FORMAL_DIR)/dsn_reset_sync_props.sv \
+	$(FORMAL_DIR)/dsn_sched_issue_props.sv \
 	$(FORMAL_DIR)/dsn_formal_sim_tb.sv
 
 FORMAL_SIM_SEED ?= 1
