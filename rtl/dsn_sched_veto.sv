@@ -197,6 +197,12 @@ module dsn_sched_veto #(
 
   no_stray_response_a :
   assert property (@(posedge clk) disable iff (!rst_n) !ctx_q.valid |-> !resp_q[0].valid);
+
+  // The sequencer issues only sets whose own block is open, and the context pipe only delays
+  // its output, so the row side of the block veto never fires. We keep that veto as a safety
+  // check. The formal proof of the sequencer shows the same at its output.
+  row_side_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_q.valid |-> ctx_q.row_ok);
 `endif
 
 endmodule
