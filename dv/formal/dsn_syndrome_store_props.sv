@@ -286,7 +286,6 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       logic [PTR_W-1:0]              head;
       logic [PTR_W-1:0]              tail;
       logic [LEVEL_W-1:0]            level;
-      logic [LEVEL_W-1:0]            watch_count;
       logic [SLOTS-1:0][LEVEL_W-1:0] counts;
     } view_t;
 
@@ -311,28 +310,55 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       return sum;
     endfunction
 
-    // Pointers, level, live entries and the slot counts of one queue
+    // Pointers, level, live entries and the slot counts of one queue. Every slot's count is
+    // checked, not only the watched one, so that no count can wrap.
     function automatic logic queue_ok(view_t view);
-      logic  [LEVEL_W-1:0] count;
-      logic  [LEVEL_W-1:0] total;
-      logic                legal;
-      item_t               item;
+      logic  [SLOTS-1:0][LEVEL_W-1:0] count;
+      logic                           legal;
+      item_t                          item;
       count = '0;
-      total = '0;
       legal = 1'b1;
       for (int unsigned offset = 0; offset < QUEUE_DEPTH; offset++) begin
         item = queue_item(view, offset);
         if (LEVEL_W'(offset) < view.level) begin
           legal &= item.slot < SLOT_W'(SLOTS);
-          if (item.slot == watch_slot_i) count += 1'b1;
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            if (item.slot == SLOT_W'(slot)) count[slot] += 1'b1;
+          end
         end
       end
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        total += view.counts[slot];
-      end
-      return legal && view.watch_count == count && total == view.level
+      return legal && view.counts == count
           && PTR_W'(view.tail - view.head) == PTR_W'(view.level)
           && 32'(view.level) <= QUEUE_DEPTH;
+    endfunction
+
+    // A ready seen d cycles ago leaves room for READY_MARGIN + 1 - d more cycles of full
+    // input, as the queue proof states it for one queue
+    localparam int unsigned READY_MARGIN = 2;
+    localparam int unsigned GROWTH = UPD_PORTS - 1;
+
+    logic [LANES-1:0][READY_MARGIN-1:0] seen_ready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seen_ready <= '0;
+      end else begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          seen_ready[lane] <= {seen_ready[lane][READY_MARGIN-2:0], lane_ready_o[lane]};
+        end
+      end
+    end
+
+    function automatic logic margin_ok(logic ready, logic [READY_MARGIN-1:0] history,
+                                       logic [LEVEL_W-1:0] level);
+      logic fits;
+      fits = !ready || 32'(level) <= QUEUE_DEPTH - (READY_MARGIN + 1) * GROWTH;
+      for (int unsigned age = 0; age < READY_MARGIN; age++) begin
+        if (history[age] && 32'(level) > QUEUE_DEPTH - (READY_MARGIN - age) * GROWTH) begin
+          fits = 1'b0;
+        end
+      end
+      return fits;
     endfunction
 
     logic   [LANES-1:0] queues_ok;
@@ -352,17 +378,17 @@ dsn_fec_pkg::DSN_CFG_FORMAL
         near.tail            = u_store.g_lane[lane].u_near_queue.tail_q;
         near.level           = u_store.g_lane[lane].u_near_queue.level_q;
         near.counts          = u_store.g_lane[lane].u_near_queue.slot_count_q;
-        near.watch_count     = near.counts[watch_slot_i];
         arriving.tail_item   = u_store.g_lane[lane].u_arriving_queue.tail_item_q;
         arriving.head        = u_store.g_lane[lane].u_arriving_queue.head_q;
         arriving.tail        = u_store.g_lane[lane].u_arriving_queue.tail_q;
         arriving.level       = u_store.g_lane[lane].u_arriving_queue.level_q;
         arriving.counts      = u_store.g_lane[lane].u_arriving_queue.slot_count_q;
-        arriving.watch_count = arriving.counts[watch_slot_i];
       end
 
-      assign queued[lane]    = queue_sum(near) ^ queue_sum(arriving);
-      assign queues_ok[lane] = queue_ok(near) && queue_ok(arriving);
+      assign queued[lane] = queue_sum(near) ^ queue_sum(arriving);
+      assign queues_ok[lane] = queue_ok(near) && queue_ok(arriving)
+          && margin_ok(lane_ready_o[lane], seen_ready[lane], near.level)
+          && margin_ok(lane_ready_o[lane], seen_ready[lane], arriving.level);
     end
 
     always_comb begin
