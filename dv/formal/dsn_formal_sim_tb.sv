@@ -235,6 +235,78 @@ module dsn_formal_sim_tb;
     end
   end
 
+  // Crossing-update router at the formal size
+  localparam int unsigned ROUTE_DEPTH = outstanding(DSN_CFG_FORMAL);
+  localparam int unsigned ROUTE_LANES = DSN_CFG_FORMAL.lanes;
+  localparam int unsigned ROUTE_FLIPS = DSN_CFG_FORMAL.t;
+  localparam int unsigned ROUTE_BLOCK = DSN_CFG_FORMAL.block_size;
+
+  logic route_valid;
+  dsn_sched_pkg::slot_t route_slot;
+  dsn_sched_pkg::slot_t route_prev;
+  dsn_sched_pkg::slot_t route_next;
+  logic route_has_prev;
+  logic route_has_next;
+  logic [1:0] route_group;
+  logic [ROUTE_LANES-1:0][ROUTE_FLIPS-1:0] route_offered;
+  logic [ROUTE_LANES-1:0][ROUTE_FLIPS-1:0] route_accepted;
+  logic [ROUTE_LANES-1:0][ROUTE_FLIPS-1:0][COMP_POS_W-1:0] route_position;
+  logic [ROUTE_LANES-1:0] route_ready;
+  dsn_sched_pkg::slot_t route_watch_slot;
+  logic [3:0] route_watch_comp;
+
+  dsn_sched_route_props #(
+      .DEPTH(ROUTE_DEPTH)
+  ) u_route (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .result_valid_i   (route_valid),
+      .result_slot_i    (route_slot),
+      .result_prev_i    (route_prev),
+      .result_next_i    (route_next),
+      .result_has_prev_i(route_has_prev),
+      .result_has_next_i(route_has_next),
+      .result_group_i   (route_group),
+      .offered_i        (route_offered),
+      .accepted_i       (route_accepted),
+      .position_i       (route_position),
+      .lane_ready_i     (route_ready),
+      .watch_slot_i     (route_watch_slot),
+      .watch_comp_i     (route_watch_comp)
+  );
+
+  // Groups within the issue credit, half of them aimed at the watched slot, with neighbours
+  // other than their own slot, distinct positions in each lane and vetoes that only clear
+  // offered flips
+  task automatic drive_route();
+    route_valid = 32'(u_route.in_flight) + 1 < ROUTE_DEPTH && $urandom_range(2) == 0;
+    route_prev = $urandom_range(1) == 0 ? route_watch_slot
+        : dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    route_next = $urandom_range(1) == 0 ? route_watch_slot
+        : dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    route_slot = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    route_has_prev = $urandom_range(7) != 0 && route_prev != route_slot;
+    route_has_next = $urandom_range(7) != 0 && route_next != route_slot;
+    route_group = 2'($urandom);
+    for (int unsigned lane = 0; lane < ROUTE_LANES; lane++) begin
+      logic [BCH_T-1:0][COMP_POS_W-1:0] picked;
+      picked = pick_positions(2 * ROUTE_BLOCK);
+      for (int unsigned flip = 0; flip < ROUTE_FLIPS; flip++) begin
+        route_position[lane][flip] = picked[flip];
+        route_offered[lane][flip] = $urandom_range(1) == 0;
+        route_accepted[lane][flip] = route_offered[lane][flip] && $urandom_range(5) != 0;
+        if ($urandom_range(1) == 0) begin
+          route_position[lane][flip][3:0] = route_watch_comp;
+        end
+      end
+      if (route_position[lane][0] == route_position[lane][1]) begin
+        route_offered[lane][1]  = 1'b0;
+        route_accepted[lane][1] = 1'b0;
+      end
+      route_ready[lane] = $urandom_range(3) != 0;
+    end
+  endtask
+
   // Decode sequencer at the formal size, with its results returned a decoder latency after
   // each issue
   localparam dsn_cfg_t ISSUE_CFG = DSN_CFG_FORMAL;
@@ -495,6 +567,7 @@ module dsn_formal_sim_tb;
   int unsigned departures;
   int unsigned store_checks;
   int unsigned issues;
+  int unsigned route_checks;
 
   task automatic tally(input bch_resp_t response, input logic injected, ref int unsigned corrected,
                        ref int unsigned corrected_injected);
@@ -517,6 +590,20 @@ module dsn_formal_sim_tb;
     departures = 0;
     store_checks = 0;
     issues = 0;
+    route_checks = 0;
+    route_valid = 1'b0;
+    route_slot = '0;
+    route_prev = '0;
+    route_next = '0;
+    route_has_prev = 1'b0;
+    route_has_next = 1'b0;
+    route_group = '0;
+    route_offered = '0;
+    route_accepted = '0;
+    route_position = '0;
+    route_ready = '0;
+    route_watch_slot = '0;
+    route_watch_comp = '0;
     issue_cycle = '0;
     issue_period_start = 1'b0;
     issue_period_cycle = '0;
@@ -646,6 +733,12 @@ module dsn_formal_sim_tb;
       drive_store();
       issues += 32'(u_issue.issue.valid);
       drive_issue();
+      route_checks += 32'(u_route.empty && u_route.sent_sum != '0);
+      if (!rst_n) begin
+        route_watch_slot = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+        route_watch_comp = 4'($urandom);
+      end
+      drive_route();
       // Half the runs between resets push staircase flips only, the others mix in RS flips
       flip_drains += 32'(flip_sc_idle && !u_window_rmw.rs_seen && u_window_rmw.expected != '0);
       if (!rst_n) begin
@@ -675,9 +768,11 @@ module dsn_formal_sim_tb;
              flip_drains, departures);
     $display("syndrome store: %0d nonzero settled checks", store_checks);
     $display("decode sequencer: %0d issued groups", issues);
+    $display("router: %0d settled checks with a nonzero sum", route_checks);
     if (formal_injected == 0 || full_injected == 0 || formal_corrected == formal_injected
         || fifo_pops == 0 || update_pops == 0 || flip_drains == 0 || departures == 0
-        || store_checks == 0 || issues == 0) begin
+        || store_checks == 0 || issues == 0
+        || route_checks == 0) begin
       $error("formal wrappers: stimulus did not reach corrected responses");
     end
     $finish;

@@ -15,11 +15,13 @@ FORMAL_PROOFS := \
 	window_departure.latency_127 \
 	tx_client_fifo.depth_8 \
 	syndrome_store.bounded_first \
+	sched_route.settled_5 \
 	window_departure.latency_64 \
 	bch_decoder.decode_formal \
 	window_departure.latency_100 \
 	bch_decoder.order_full \
 	window_rmw.small \
+	sched_route.settled_cover \
 	reset_sync.stages_2 \
 	reset_sync.stages_3 \
 	sched_issue.row_formal \
@@ -27,8 +29,8 @@ FORMAL_PROOFS := \
 	sched_issue.row_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
-# smaller depth and with other targets, the unbounded store proofs, and the departure proof
-# left free
+# smaller depth and with other targets, the unbounded store proofs, the departure proof left
+# free, and the router to a greater depth
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
@@ -37,7 +39,8 @@ FORMAL_SLOW_PROOFS := \
 	syndrome_store.target_first \
 	syndrome_store.target_last \
 	syndrome_store.target_free \
-	window_departure.latency_any
+	window_departure.latency_any \
+	sched_route.settled_8
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
@@ -53,6 +56,7 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_tx_client_fifo.sv \
 	rtl/dsn_sched_pkg.sv \
 	rtl/dsn_sched_issue.sv \
+	rtl/dsn_sched_route.sv \
 	rtl/dsn_clock_gate.sv \
 	rtl/dsn_store_merge.sv \
 	rtl/dsn_store_queue.sv \
@@ -68,6 +72,7 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
 	$(FORMAL_DIR)/dsn_reset_sync_props.sv \
 	$(FORMAL_DIR)/dsn_sched_issue_props.sv \
+	$(FORMAL_DIR)/dsn_sched_route_props.sv \
 	$(FORMAL_DIR)/dsn_formal_sim_tb.sv
 
 FORMAL_SIM_SEED ?= 1
