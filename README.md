@@ -93,7 +93,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
 | Coverage | 90% of lines and branches, every cover point | 94.3% of lines (1,882 of 1,996) and 98.1% of branches (1,164 of 1,186) merged over the unit benches and both builds of a `.ci/run` of this release on six cores; 45 of 46 cover points hit, the other listed as a known gap. That run's own coverage step failed, because the cover points of a module with type parameters carry a suffix in the data; `make coverage` on the same data with the fix (commit 9024bff) gave these figures | `make coverage` |
-| Formal | invariants proved at small size | 12 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded), all 14 passed in the six-core `.ci/run` of this release (973 s wall, 982 s of processor time). The decode core builds and lints at the formal size (`make lint-formal`), but its three invariants are not proved as a whole (known issue) | `make formal` |
+| Formal | invariants proved at small size | 17 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded, the sequencer's row side of the block veto unbounded at the formal and the full size, crossing-update router bounded at 5 steps), all 19 passed in one run on a shared machine (729 s wall, 1,196 s of processor time). The 14 of the earlier set passed in the six-core `.ci/run` of this release (973 s wall, 982 s of processor time). The decode core builds and lints at the formal size (`make lint-formal`), but its three invariants are not proved as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the six-core `.ci/run` of this release (2,198 s wall, 2,911 s of processor time) and again in its two-core run. Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
 | CI time | about half an hour, and well under two hours on two cores | Every step passed in each of three `.ci/run`s of this release on clean clones with an empty HOME. On two cores (`taskset -c 0,1`, `CI_JOBS=2`, commit 45b1652): 6,537 s (109 minutes) with 12,907 s of processor time, mutant table 2,963 s wall (2,991 s), proofs 924 s (928 s), lint and elaboration 279 s (264 s), tests 6,531 s (8,712 s), coverage 5 s; the cover-point fix of commit 9024bff was copied into that clone before its coverage step, and the later commits change constraints, documents and four mutant line numbers. On the other six cores (`taskset -c 2-7`, `CI_JOBS=6`): 2,205 s (37 minutes) with 11,123 s of processor time on commit 936655b (lint and elaboration 192 s wall, proofs 973 s, mutants 2,198 s, tests 2,081 s; its coverage step failed on the cover-point names, fixed in 9024bff), and 2,938 s (49 minutes) with 13,862 s on commit 5c243b7, while a synthesis run shared those cores. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two releases that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. No run on all eight cores of an otherwise idle machine was made | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
@@ -114,8 +114,8 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
-| Formal proof of the decode core | The decode core (store, scheduler and decoders) builds and lints at the formal size of the specification (`make lint-formal`), but the arrival unit, the encoder and the window memory still read the full-size frame layout, and no proof reads the whole core yet, so its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset.. The rewrite that gives these units their sizes from the configuration is meant to leave the full build unchanged. It passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL at full size, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of the earlier RTL gave no answer within its budget of 40 minutes) |
+| Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. |
+| Formal proof of the decode core | The decode core (store, scheduler and decoders) builds and lints at the formal size of the specification (`make lint-formal`), but no proof reads the whole core, so its three invariants are not proved as a whole. No property wrapper of the whole core with its own shadow of the window bits has been written. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`), and the whole store only up to step 5 after reset. The unbounded store proof `syndrome_store.target_first` (`make formal-slow`) no longer fails its induction, but was still undecided at its limit of 1,800 s. The crossing-update router is proved only up to step 4 after reset (`sched_route.settled_5`); step 6 was not finished after 342 s. The rewrite that gives these units their sizes from the configuration is meant to leave the full build unchanged. It passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL at full size, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of the earlier RTL gave no answer within its budget of 40 minutes) |
 | Timing | Assembled from the unit netlists made with this release's border budgets, the whole top meets 320 MHz with +33 ps (`make synth`) and the lite build with +34 ps (`make synth-lite`), once the aligner's unbuffered `word_o` net of 44 loads is modeled in both units alone, by its load on the aligner and its slew on the scheduler (`doc/implementation.rst`, Border budgets). The margin is small, and the scheduler's reported slack moves by more than that from run to run. Under that slew the scheduler alone misses by 63 ps on `word_i` into its row flags, where at the top the word arrives 220 ps before the end of its budget (`make synth-unit-dsn_window_scheduler`). About 210 ps of what the units alone did not see on this path were two nets of over 200 loads inside the scheduler, which a unit alone counts as the buffer trees of layout and the assembled top times with all their pins (`doc/implementation.rst`, Results). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
