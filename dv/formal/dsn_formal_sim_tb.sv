@@ -397,7 +397,7 @@ module dsn_formal_sim_tb;
 
   // Periods of 128 to 191 cycles, each with a new block. The five newest blocks keep their
   // slots from period to period. Block records and the store view change only while the
-  // sequencer is idle with nothing in flight. A block shows frozen only while nothing is on
+  // sequencer is idle with nothing in flight, except that set k may complete later. A block shows frozen only while nothing is on
   // its way into its slot, as the sequencer's own assertions ask.
   int unsigned issue_period_left;
   int unsigned issue_slot_base;
@@ -441,6 +441,12 @@ module dsn_formal_sim_tb;
       end
       issue_passes      = 4'($urandom_range(4));
       issue_veto_passes = 4'($urandom_range(2));
+    end
+    // Set k may complete and become protected while the period runs
+    if (!settled && $urandom_range(31) == 0) begin
+      issue_rec_complete[issue_newest_tag-1'b1]  = 1'b1;
+      issue_rec_loaded[issue_newest_tag-1'b1]    = 1'b1;
+      issue_rec_protected[issue_newest_tag-1'b1] = 1'b1;
     end
     // A crossing update sits in the store queues for up to four cycles after the router
     for (int unsigned slot = 0; slot < ISSUE_SLOTS; slot++) begin
