@@ -532,6 +532,8 @@ waits. At BER 2e-3 with every second row this leaves groups to issue at
 T_ISSUE, and the period is abandoned. On a clean line with every third row
 (``one_lane_clean``) the sequencer is still waiting for the next set at the
 next period start, which abandons the sequence and reaches
-``c_overrun_period_start``. ``c_veto_block_row`` is reached by no stimulus
-within the specification that we found (``dv/cover/known_gaps.txt`` gives the
-reason), and ``make coverage`` fails on it until a test reaches it.
+``c_overrun_period_start``. ``c_veto_block_row`` can never be reached: the
+sequencer issues only groups of a set whose row side is open, which is proved
+unbounded at both sizes (``sched_issue.row_formal`` and ``row_full`` in
+``make formal``). The veto stays as a safety check, with an assertion, and
+``dv/cover/known_gaps.txt`` lists the point with the proof as its reason.
