@@ -47,7 +47,8 @@ Bench::Bench(Result& result_in, const RunOptions& options_in, uint64_t watchdog_
   context_->randReset(2);
   if (options.argc) context_->commandArgs(options.argc, options.argv);
   // Every test starts from its own random state
-  context_->randSeed(static_cast<int>((options.seed + dsn::named_seed(result.test())) & 0x7fffffff));
+  const std::string& seed_name = options.seed_name.empty() ? result.test() : options.seed_name;
+  context_->randSeed(static_cast<int>((options.seed + dsn::named_seed(seed_name)) & 0x7fffffff));
   top_ = std::make_unique<Vdsn_fec>(context_.get(), "top");
   // rst_n falls after time zero, so the asynchronous resets see an edge
   top_->clk = 0;

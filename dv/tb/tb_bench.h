@@ -15,6 +15,8 @@ namespace tb {
 
 struct RunOptions {
   uint64_t seed = 1;
+  // Test name that seeds the design's random initial state, the running test's own when empty
+  std::string seed_name;
   int argc = 0;
   char** argv = nullptr;
   double scale = 1.0;  // stretches traffic lengths (long runs)

@@ -1147,6 +1147,16 @@ void test_burst_1000_parity(Result& r, const RunOptions& o) {
   r.check(b.read(DSN_REG_OVERRUNS) == 0, "overrun");
 }
 
+// mf_jump as run with --seed 23. The far-end restart flushes the window 282 cycles into
+// the period that starts with block 12, and the lite build lands 10 of its 228 flips
+// fewer than the model.
+void test_mf_jump_seed23(Result& r, const RunOptions& o) {
+  RunOptions local = o;
+  local.seed = 23;
+  local.seed_name = "mf_jump";
+  test_mf_jump(r, local);
+}
+
 const std::vector<TestCase>& base_test_cases() {
   static const std::vector<TestCase> cases = {
       {"tx_full_rate", test_tx_full_rate, Set::kCi},
@@ -1186,6 +1196,7 @@ const std::vector<TestCase>& base_test_cases() {
       {"errins_loopback", test_errins_loopback, Set::kCi},
       {"burst_1000_parity", test_burst_1000_parity, Set::kCi},
       {"long_operating_point", test_long_operating_point, Set::kLong},
+      {"mf_jump_seed23", test_mf_jump_seed23, Set::kLong},
   };
   return cases;
 }
