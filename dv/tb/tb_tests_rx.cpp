@@ -1108,6 +1108,16 @@ void early_departure_edge(Result& r, const RunOptions& o, uint32_t latency) {
 void test_early_departure_edge_3840(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3840); }
 void test_early_departure_edge_3841(Result& r, const RunOptions& o) { early_departure_edge(r, o, 3841); }
 
+// lof_half_decoded_window as run with --seed 41. The loss of multiframe lock flushes the
+// window 38 cycles into a period whose 146 flips the model applies at its start, and the
+// design lands none of them.
+void test_lof_half_decoded_window_seed41(Result& r, const RunOptions& o) {
+  RunOptions local = o;
+  local.seed = 41;
+  local.seed_name = "lof_half_decoded_window";
+  test_lof_half_decoded_window(r, local);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1129,6 +1139,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"corr_counts_directed", test_corr_counts_directed, Set::kCi},
       {"early_departure_edge_3840", test_early_departure_edge_3840, Set::kCi},
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
+      {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
   };
   return cases;
 }
