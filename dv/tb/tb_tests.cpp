@@ -1157,6 +1157,16 @@ void test_mf_jump_seed23(Result& r, const RunOptions& o) {
   test_mf_jump(r, local);
 }
 
+// reset_tx_traffic as run with --seed 41. The far-end reset flushes the window 116 cycles
+// into the period that starts with block 9, and the full build lands 15 of its 72 flips
+// fewer than the model.
+void test_reset_tx_traffic_seed41(Result& r, const RunOptions& o) {
+  RunOptions local = o;
+  local.seed = 41;
+  local.seed_name = "reset_tx_traffic";
+  test_reset_tx_traffic(r, local);
+}
+
 const std::vector<TestCase>& base_test_cases() {
   static const std::vector<TestCase> cases = {
       {"tx_full_rate", test_tx_full_rate, Set::kCi},
@@ -1197,6 +1207,7 @@ const std::vector<TestCase>& base_test_cases() {
       {"burst_1000_parity", test_burst_1000_parity, Set::kCi},
       {"long_operating_point", test_long_operating_point, Set::kLong},
       {"mf_jump_seed23", test_mf_jump_seed23, Set::kLong},
+      {"reset_tx_traffic_seed41", test_reset_tx_traffic_seed41, Set::kLong},
   };
   return cases;
 }
