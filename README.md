@@ -123,5 +123,5 @@ runner fails on any other failure and on a listed test that passes.
 | Gate-level netlist of this tree | The lite netlist of commit f2c6353 passed its reset check and `loop_ber1e-3_full` in all six of its parts (`make gate-reset-lite`, `make gate-sim-lite`), and the full netlist of the same commit passed its reset check (`make gate-reset`). Five of the lite parts passed with the kit's cell models and the scheduler's with our own models (`dv/gate/asap7_seq_models.v`), which the parts now use; the misc part passed with both. With the kit's models the scheduler's part fails in cycle 2,071 on the RTL decoders' assertions, because the kit's flops change their outputs before an RTL flop on a gated clock samples them. Of the full netlist's own parts only the RS decoder's was run, and it passed (`make gate-test-rsdecoder`, in staircase mode, so the RS decoder corrects nothing). Its window memory, store, encoder, scheduler, arrival, decoder, deframer and aligner netlists are the same files as the lite build's, so they passed in the lite parts, but with the lite glue around them. Its transmit framer, RS encoder and glue ran only in its reset check. The lite build is the one that meets the gate-level requirement here |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
-| Flush in mid-period | When a flush cuts a decode period short, the design applies fewer of that period's flips than the model, which applies them all at the period start. Two seeds outside CI show it, each kept as a test in `make test-top-long`: `mf_jump` with seed 23 on the lite build (`mf_jump_seed23`, flush 282 cycles into the period, 10 of 228 flips missing, 9 client words differ) and `lof_half_decoded_window` with seed 41 on both builds (`lof_half_decoded_window_seed41`, flush 38 cycles in, all 146 flips missing, 46 words differ). `CORR_ONES` and `CORR_ZEROS` then read below the model by the missing flips. Every word that differs is flagged unprotected by both, so no wrong word leaves unflagged. The specification does not say which flips of a period that a flush cuts short must land, so it is open which side is to change. |
+| Flush in mid-period | When a flush cuts a decode period short, the design applies fewer of that period's flips than the model, which applies them all at the period start. Two seeds outside CI show it in three tests, each kept as a test of its own in `make test-top-long`: `mf_jump` with seed 23 on the lite build (`mf_jump_seed23`, flush 282 cycles into the period, 10 of 228 flips missing, 9 client words differ), `lof_half_decoded_window` with seed 41 on both builds (`lof_half_decoded_window_seed41`, flush 38 cycles in, all 146 flips missing, 46 words differ) and `reset_tx_traffic` with seed 41 on the full build (`reset_tx_traffic_seed41`, flush 116 cycles in, 15 of 72 flips missing, 11 words differ). `CORR_ONES` and `CORR_ZEROS` then read below the model by the missing flips. Every word that differs is flagged unprotected by both, so no wrong word leaves unflagged. The specification does not say which flips of a period that a flush cuts short must land, so it is open which side is to change. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
