@@ -168,7 +168,7 @@ test-top-long: $(TB_BIN) $(TB_LITE_BIN)
 # on the full build alone.
 # Seeds 23 and 41 were also run. Their failures, all on a flush in mid-period, run in the
 # long set as tests of their own (known_issues.txt).
-TB_SOAK_SEEDS    ?= 11 37
+TB_SOAK_SEEDS    ?= 11 37 59
 TB_SOAK_TESTS    ?= loop_ber4.5e-3_full lof_half_decoded_window loop_ber4.5e-3_gapped line_stop_short \
 	line_stop_at_t_stop line_stop_below_t_stop line_stop_after_freeze fas_errors_operating_point burst_1000 \
 	reset_soft_both reset_tx_traffic reset_rx_traffic reset_rst_n_traffic passes_write burst_1000_parity \
