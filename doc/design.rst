@@ -359,8 +359,8 @@ the tables by file are left in ``build/coverage``.
 
 Exclusions are made in one place, ``dv/cover/coverage.vlt``, with their
 reasons. They are the simulation models of the SRAM macros in
-``rtl/macros``, the generated constant tables (``dsn_gf_tables_pkg``,
-``dsn_sc_tables_pkg`` and ``dsn_rs_tables_pkg``), and the assertion-only code
+``rtl/macros``, the generated constant tables (``dsn_gf_tables_pkg`` and
+``dsn_rs_tables_pkg``), and the assertion-only code
 between ```ifndef SYNTHESIS`` and its ```endif``, whose line ranges the build
 writes from the RTL. A line that no test reaches gets a test, not an
 exclusion, unless it cannot be reached.

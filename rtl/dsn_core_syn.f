@@ -1,7 +1,6 @@
 rtl/dsn_fec_pkg.sv
 rtl/dsn_gf_tables_pkg.sv
 rtl/dsn_bch_gf_pkg.sv
-rtl/dsn_sc_tables_pkg.sv
 rtl/dsn_sc_seg_pkg.sv
 rtl/dsn_sched_pkg.sv
 rtl/dsn_regs_pkg.sv

@@ -8,7 +8,10 @@ module dsn_sc_arrival
   import dsn_sc_seg_pkg::*;
 #(
     parameter dsn_cfg_t CFG = DSN_CFG,
-    parameter type rx_word_t = dsn_fec_pkg::rx_word_t
+    parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
+    parameter type row_syn_t = dsn_fec_pkg::row_syn_t,
+    parameter type col_load_t = dsn_fec_pkg::col_load_t,
+    parameter type blk_event_t = dsn_fec_pkg::blk_event_t
 ) (
     input  logic                          clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
@@ -26,10 +29,55 @@ module dsn_sc_arrival
 
   // Cycles from word_i to every output
   localparam int unsigned LATENCY = 4;
-  localparam int unsigned CLOSES = 2;
-  localparam int unsigned LAST_ROW = BLOCK_SIZE - 1;
+  localparam int unsigned BLOCK = CFG.block_size;
+  localparam int unsigned LAST_ROW = BLOCK - 1;
   localparam int unsigned CHECK_LOW = 0;
   localparam int unsigned CHECK_HIGH = 1;
+  localparam int unsigned WORDS_PER_FRAME = frame_words(CFG);
+  localparam int unsigned FRAMES = CFG.mf_frames;
+  localparam int unsigned INDEX_W = $clog2(WORDS_PER_FRAME);
+  localparam int unsigned FRAME_W = $clog2(FRAMES);
+  localparam int unsigned SC_SEGMENTS = sc_segments(CFG);
+  localparam int unsigned SC_LANES = sc_lanes(CFG);
+  localparam int unsigned SC_LANE_DEPTH = sc_lane_depth(CFG);
+  localparam int unsigned SC_LANE_W = sc_width(SC_LANES);
+  localparam int unsigned SC_LANE_DEPTH_W = sc_width(SC_LANE_DEPTH);
+  localparam int unsigned SC_SLOT_W = sc_slot_w(CFG);
+  localparam int unsigned SC_ROW_W = sc_row_w(CFG);
+  localparam int unsigned SC_BLOCK_NUM_W = sc_block_num_w(CFG);
+  localparam int unsigned SC_SYN_W = syn_width(CFG);
+  // Only the first two segments of a word can close a slot
+  localparam int unsigned CLOSES = (SC_SEGMENTS < 2) ? SC_SEGMENTS : 2;
+
+  typedef logic [SC_SYN_W-1:0] syn_t;
+
+  // Column entry: the syndromes from bit 0 up, then the column parity
+  typedef logic [SC_SYN_W:0] column_t;
+
+  // Information bits of one slot inside a word
+  typedef struct packed {
+    logic                      valid;
+    logic                      first;   // holds column 0
+    logic                      last;    // holds the last information column
+    logic [SC_SLOT_W-1:0]      slot;    // slot in the frame
+    logic [SC_ROW_W-1:0]       row;
+    logic [SC_BLOCK_NUM_W-1:0] block;   // block number in the multiframe
+    logic                      parity;  // XOR of the bits
+    syn_t                      syn;     // row-half syndromes of the bits
+    syn_t                      weight;  // column-half syndromes of one bit of this row
+  } segment_t;
+
+  // Parity bits of one slot, one lane of a word
+  typedef struct packed {
+    logic                      valid;
+    logic [SC_SLOT_W-1:0]      slot;
+    logic [SC_ROW_W-1:0]       row;
+    logic [SC_BLOCK_NUM_W-1:0] block;
+    logic [1:0]                check;   // the two check bits, from the low one
+    logic                      parity;  // XOR of the BCH parity bits
+    syn_t                      syn;     // row-half syndromes of the BCH parity bits
+    syn_t                      weight;
+  } lane_t;
 
   typedef struct packed {
     logic flush;
@@ -49,21 +97,29 @@ module dsn_sc_arrival
     syn_t                 syn;
   } carry_t;
 
-  if (ARRIVAL_ROWS != SC_LANES) begin : g_rows_check
+  function automatic logic [SC_LANE_W-1:0] lane_of(logic [SC_SLOT_W-1:0] slot);
+    return SC_LANE_W'(slot_lane(CFG, 32'(slot)));
+  endfunction
+
+  function automatic logic [SC_LANE_DEPTH_W-1:0] depth_of(logic [SC_SLOT_W-1:0] slot);
+    return SC_LANE_DEPTH_W'(slot_depth(CFG, 32'(slot)));
+  endfunction
+
+  if (ARRIVAL_ROWS < SC_LANES) begin : g_rows_check
     $error("one row syndrome output per parity lane");
   end
 
   // Word order check. A word lost in lock would otherwise join two unrelated halves of
   // one slot, so we drop partial state as at a flush.
   logic                     last_seen_q;
-  logic [ WORD_INDEX_W-1:0] last_word_q;
-  logic [FRAME_INDEX_W-1:0] last_frame_q;
+  logic [ INDEX_W-1:0] last_word_q;
+  logic [FRAME_W-1:0] last_frame_q;
   logic                     follows;
 
   always_comb begin
-    if (last_word_q == WORD_INDEX_W'(FRAME_WORDS - 1)) begin
+    if (last_word_q == INDEX_W'(WORDS_PER_FRAME - 1)) begin
       follows = (word_i.word_index == '0)
-          && (word_i.frame_index == ((last_frame_q == FRAME_INDEX_W'(MF_FRAMES - 1)) ? '0
+          && (word_i.frame_index == ((last_frame_q == FRAME_W'(FRAMES - 1)) ? '0
           : last_frame_q + 1'b1));
     end else begin
       follows = (word_i.word_index == last_word_q + 1'b1) && (word_i.frame_index == last_frame_q);
@@ -90,7 +146,7 @@ module dsn_sc_arrival
   segment_t [SC_SEGMENTS-1:0]                 segment;
   lane_t    [   SC_LANES-1:0]                 lane;
   logic     [            1:0]                 block_start;
-  column_t  [            1:0][BLOCK_SIZE-1:0] seg_column;
+  column_t  [            1:0][BLOCK-1:0] seg_column;
 
   assign counts         = word_i.mf_locked && (word_i.mode == MODE_STAIRCASE);
   assign side_in.flush  = word_i.flush;
@@ -100,6 +156,8 @@ module dsn_sc_arrival
   dsn_sc_seg_syndrome #(
       .CFG(CFG),
       .side_t(side_t),
+      .segment_t(segment_t),
+      .lane_t(lane_t),
       .LANE_COLUMNS(1'b1)
   ) u_seg_syndrome (
       .clk(clk),
@@ -168,7 +226,7 @@ module dsn_sc_arrival
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < CLOSES; k++) begin
       if (close[k]) begin
-        info_q[slot_lane(segment[k].slot)][slot_depth(segment[k].slot)] <= close_info[k];
+        info_q[lane_of(segment[k].slot)][depth_of(segment[k].slot)] <= close_info[k];
       end
     end
   end
@@ -182,12 +240,12 @@ module dsn_sc_arrival
       end
       for (int unsigned l = 0; l < SC_LANES; l++) begin
         if (lane[l].valid) begin
-          info_ok_q[l][slot_depth(lane[l].slot)] <= 1'b0;
+          info_ok_q[l][depth_of(lane[l].slot)] <= 1'b0;
         end
       end
       for (int unsigned k = 0; k < CLOSES; k++) begin
         if (close[k]) begin
-          info_ok_q[slot_lane(segment[k].slot)][slot_depth(segment[k].slot)] <= close_ok[k];
+          info_ok_q[lane_of(segment[k].slot)][depth_of(segment[k].slot)] <= close_ok[k];
         end
       end
     end
@@ -197,11 +255,12 @@ module dsn_sc_arrival
   row_syn_t [ARRIVAL_ROWS-1:0] row_syn;
 
   always_comb begin
+    row_syn = '0;
     for (int unsigned l = 0; l < SC_LANES; l++) begin
       info_t info;
       logic  info_ok;
-      info = info_q[l][slot_depth(lane[l].slot)];
-      info_ok = info_ok_q[l][slot_depth(lane[l].slot)] && !discard;
+      info = info_q[l][depth_of(lane[l].slot)];
+      info_ok = info_ok_q[l][depth_of(lane[l].slot)] && !discard;
       row_syn[l].valid = lane[l].valid && info_ok;
       row_syn[l].block = lane[l].block[BLOCK_TAG_W-1:0];
       row_syn[l].row = lane[l].row;
@@ -222,11 +281,11 @@ module dsn_sc_arrival
   end
 
   // Column accumulators, one per block number parity. A block clears its own at row 0.
-  column_t [1:0][BLOCK_SIZE-1:0] column_q;
+  column_t [1:0][BLOCK-1:0] column_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned g = 0; g < 2; g++) begin
-      for (int unsigned c = 0; c < BLOCK_SIZE; c++) begin
+      for (int unsigned c = 0; c < BLOCK; c++) begin
         column_q[g][c] <= (block_start[g] ? '0 : column_q[g][c]) ^ seg_column[g][c];
       end
     end
@@ -287,7 +346,7 @@ module dsn_sc_arrival
   always_comb begin
     col_load_o.valid = complete_valid_q;
     col_load_o.block = complete_block_q;
-    for (int unsigned c = 0; c < BLOCK_SIZE; c++) begin
+    for (int unsigned c = 0; c < BLOCK; c++) begin
       col_load_o.state[c] = {1'b0, column_q[complete_buffer_q][c]};
     end
   end
@@ -297,16 +356,16 @@ module dsn_sc_arrival
   for (genvar l = 0; l < SC_LANES; l++) begin : g_lane_checks
     for (genvar k = 0; k < CLOSES; k++) begin : g_close
       a_no_collision :
-      assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid && close[k] |-> slot_lane(
+      assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid && close[k] |-> lane_of(
           segment[k].slot
-      ) != SC_LANE_W'(unsigned'(l)) || slot_depth(
+      ) != SC_LANE_W'(unsigned'(l)) || depth_of(
           segment[k].slot
-      ) != slot_depth(
+      ) != depth_of(
           lane[l].slot
       ));
     end
     a_lane_place :
-    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> slot_lane(
+    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> lane_of(
         lane[l].slot
     ) == SC_LANE_W'(unsigned'(l)));
   end

@@ -19,18 +19,84 @@ module dsn_sc_encoder
     output tx_word_t out_o
 );
 
-  import dsn_sc_tables_pkg::*;
-
   // Cycles from in_i to out_o
   localparam int unsigned LATENCY = 4;
   localparam int unsigned DELAY = LATENCY - 1;
-  // Only the first two segments of a word can hold column 477
-  localparam int unsigned CLOSES = 2;
-  localparam int unsigned INFO_COLUMNS = SLOT_INFO_BITS;
+  localparam int unsigned BLOCK = CFG.block_size;
+  localparam int unsigned SC_SEGMENTS = sc_segments(CFG);
+  localparam int unsigned SC_LANES = sc_lanes(CFG);
+  localparam int unsigned SC_LANE_DEPTH = sc_lane_depth(CFG);
+  localparam int unsigned SC_LANE_W = sc_width(SC_LANES);
+  localparam int unsigned SC_LANE_DEPTH_W = sc_width(SC_LANE_DEPTH);
+  localparam int unsigned SC_SLOT_W = sc_slot_w(CFG);
+  localparam int unsigned SC_ROW_W = sc_row_w(CFG);
+  localparam int unsigned SC_BLOCK_NUM_W = sc_block_num_w(CFG);
+  localparam int unsigned SC_SYN_W = syn_width(CFG);
+  localparam int unsigned LANE_BITS = state_width(CFG);
+  localparam int unsigned LANE_OFFSET = sc_lane_offset(CFG);
+  // Only the first two segments of a word can hold the last information column
+  localparam int unsigned CLOSES = (SC_SEGMENTS < 2) ? SC_SEGMENTS : 2;
+  localparam int unsigned INFO_COLUMNS = row_info_bits(CFG);
   localparam int unsigned CHECK_COLUMN = SC_SYN_W;
-  localparam int unsigned GROUP_COLUMNS_W = 5;
+  localparam int unsigned GROUP_COLUMNS_W = (SC_ROW_W > 5) ? 5 : SC_ROW_W - 1;
   localparam int unsigned COLUMN_GROUP_W = SC_ROW_W - GROUP_COLUMNS_W;
   localparam int unsigned COLUMN_GROUPS = 2 ** COLUMN_GROUP_W;
+
+  typedef logic [SC_SYN_W-1:0] syn_t;
+
+  // Column entry: the syndromes from bit 0 up, then the column parity
+  typedef logic [SC_SYN_W:0] column_t;
+
+  // Information bits of one slot inside a word
+  typedef struct packed {
+    logic                      valid;
+    logic                      first;   // holds column 0
+    logic                      last;    // holds the last information column
+    logic [SC_SLOT_W-1:0]      slot;    // slot in the frame
+    logic [SC_ROW_W-1:0]       row;
+    logic [SC_BLOCK_NUM_W-1:0] block;   // block number in the multiframe
+    logic                      parity;  // XOR of the bits
+    syn_t                      syn;     // row-half syndromes of the bits
+    syn_t                      weight;  // column-half syndromes of one bit of this row
+  } segment_t;
+
+  // Parity bits of one slot, one lane of a word
+  typedef struct packed {
+    logic                      valid;
+    logic [SC_SLOT_W-1:0]      slot;
+    logic [SC_ROW_W-1:0]       row;
+    logic [SC_BLOCK_NUM_W-1:0] block;
+    logic [1:0]                check;
+    logic                      parity;
+    syn_t                      syn;
+    syn_t                      weight;
+  } lane_t;
+
+  // BCH parity bits for each syndrome bit. The package's map is as wide as the largest
+  // field, so a smaller one leaves high bits unread.
+  typedef syn_t [SC_SYN_W-1:0] parity_map_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic parity_map_t parity_maps();
+    parity_map_t maps;
+    for (int unsigned b = 0; b < SC_SYN_W; b++) begin
+      logic [29:0] map;
+      map     = sc_parity_map(CFG, b);
+      maps[b] = map[SC_SYN_W-1:0];
+    end
+    return maps;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam parity_map_t SC_PARITY_MAP = parity_maps();
+
+  function automatic logic [SC_LANE_W-1:0] lane_of(logic [SC_SLOT_W-1:0] slot);
+    return SC_LANE_W'(slot_lane(CFG, 32'(slot)));
+  endfunction
+
+  function automatic logic [SC_LANE_DEPTH_W-1:0] depth_of(logic [SC_SLOT_W-1:0] slot);
+    return SC_LANE_DEPTH_W'(slot_depth(CFG, 32'(slot)));
+  endfunction
 
   typedef struct packed {
     logic                      valid;
@@ -47,7 +113,7 @@ module dsn_sc_encoder
     logic                        valid;
     logic                        buffer;
     syn_t                        weight;
-    logic [SLOT_PARITY_BITS-1:0] bits;
+    logic [LANE_BITS-1:0] bits;
   } row_parity_t;
 
   typedef struct packed {
@@ -82,11 +148,13 @@ module dsn_sc_encoder
   segment_t [SC_SEGMENTS-1:0]                 segment;
   lane_t    [   SC_LANES-1:0]                 lane;
   logic     [            1:0]                 block_start;
-  column_t  [            1:0][BLOCK_SIZE-1:0] seg_column;
+  column_t  [            1:0][BLOCK-1:0] seg_column;
 
   dsn_sc_seg_syndrome #(
       .CFG(CFG),
       .side_t(logic),
+      .segment_t(segment_t),
+      .lane_t(lane_t),
       .LANE_COLUMNS(1'b0)
   ) u_seg_syndrome (
       .clk(clk),
@@ -105,7 +173,7 @@ module dsn_sc_encoder
   );
 
   // Column state of the block being built and of the one before
-  column_t [1:0][BLOCK_SIZE-1:0] column_q;
+  column_t [1:0][BLOCK-1:0] column_q;
   logic    [1:0]                 column_zero_q;
   logic    [1:0]                 column_zero;
   logic                          chain_now;
@@ -169,7 +237,7 @@ module dsn_sc_encoder
       for (int unsigned g = 0; g < COLUMN_GROUPS; g++) begin
         logic [SC_ROW_W-1:0] column_index;
         column_index = {COLUMN_GROUP_W'(g), segment[k].row[GROUP_COLUMNS_W-1:0]};
-        entry[k][g]  = (32'(column_index) < BLOCK_SIZE) ? column_q[previous][column_index] : '0;
+        entry[k][g]  = (32'(column_index) < BLOCK) ? column_q[previous][column_index] : '0;
       end
       info_syn    = segment[k].syn;
       info_parity = segment[k].parity;
@@ -233,12 +301,12 @@ module dsn_sc_encoder
   end
 
   // Parity buffer, placed by lane so that each lane reads one of four entries
-  logic [SC_LANES-1:0][SC_LANE_DEPTH-1:0][SLOT_PARITY_BITS-1:0] parity_q;
+  logic [SC_LANES-1:0][SC_LANE_DEPTH-1:0][LANE_BITS-1:0] parity_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < CLOSES; k++) begin
       if (target_q[k].valid) begin
-        parity_q[slot_lane(target_q[k].slot)][slot_depth(target_q[k].slot)] <= row_parity[k].bits;
+        parity_q[lane_of(target_q[k].slot)][depth_of(target_q[k].slot)] <= row_parity[k].bits;
       end
     end
   end
@@ -249,7 +317,7 @@ module dsn_sc_encoder
       for (int unsigned c = 0; c < INFO_COLUMNS; c++) begin
         column_q[g][c] <= (block_start[g] ? '0 : column_q[g][c]) ^ seg_column[g][c];
       end
-      for (int unsigned t = 0; t < SLOT_PARITY_BITS; t++) begin
+      for (int unsigned t = 0; t < LANE_BITS; t++) begin
         column_t update;
         update = '0;
         for (int unsigned k = 0; k < CLOSES; k++) begin
@@ -271,7 +339,7 @@ module dsn_sc_encoder
     out_next.valid = valid_q[DELAY-1];
     for (int unsigned l = 0; l < SC_LANES; l++) begin
       if (lane[l].valid) begin
-        out_next.data[SLOT_PARITY_BITS*l+:SLOT_PARITY_BITS] = parity_q[l][slot_depth(lane[l].slot)];
+        out_next.data[LANE_OFFSET+LANE_BITS*l+:LANE_BITS] = parity_q[l][depth_of(lane[l].slot)];
       end
     end
   end
@@ -316,12 +384,12 @@ module dsn_sc_encoder
     end else begin
       for (int unsigned l = 0; l < SC_LANES; l++) begin
         if (lane[l].valid) begin
-          written_q[l][slot_depth(lane[l].slot)] <= 1'b0;
+          written_q[l][depth_of(lane[l].slot)] <= 1'b0;
         end
       end
       for (int unsigned k = 0; k < CLOSES; k++) begin
         if (target_q[k].valid) begin
-          written_q[slot_lane(target_q[k].slot)][slot_depth(target_q[k].slot)] <= 1'b1;
+          written_q[lane_of(target_q[k].slot)][depth_of(target_q[k].slot)] <= 1'b1;
         end
       end
     end
@@ -329,19 +397,21 @@ module dsn_sc_encoder
 
   for (genvar l = 0; l < SC_LANES; l++) begin : g_lane_checks
     a_lane_place :
-    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> slot_lane(
+    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> lane_of(
         lane[l].slot
     ) == SC_LANE_W'(unsigned'(l)));
     a_lane_written :
-    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> written_q[l][slot_depth(
+    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> written_q[l][depth_of(
         lane[l].slot
     )]);
   end
 
   // Two rows closing in one word are different slots
-  a_two_closes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      target_q[0].valid && target_q[1].valid |-> target_q[0].slot != target_q[1].slot);
+  if (CLOSES > 1) begin : g_two_closes
+    a_two_closes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        target_q[0].valid && target_q[1].valid |-> target_q[0].slot != target_q[1].slot);
+  end
 
   // Fixed latency, once the pipeline holds only words from after reset
   logic [LATENCY-1:0] settled_q;

@@ -10,52 +10,186 @@ module dsn_sc_seg_syndrome
 #(
     parameter dsn_cfg_t CFG = DSN_CFG,
     parameter type side_t = logic,
-    // Add the parity lanes to the columns 478 to 509
-    parameter bit LANE_COLUMNS = 1'b1
+    parameter type segment_t = logic,
+    parameter type lane_t = logic,
+    // Add the parity lanes to the columns of the parity region
+    parameter bit LANE_COLUMNS = 1'b1,
+    localparam int unsigned WORD_BITS = CFG.word_width,
+    localparam int unsigned INDEX_W = $clog2(frame_words(CFG)),
+    localparam int unsigned FRAME_W = $clog2(CFG.mf_frames),
+    localparam int unsigned SC_SEGMENTS = sc_segments(CFG),
+    localparam int unsigned SC_LANES = sc_lanes(CFG),
+    localparam int unsigned BLOCK = CFG.block_size,
+    localparam int unsigned SC_COLUMN_W = syn_width(CFG) + 1
 ) (
-    input  logic                                         clk,
+    input  logic                                                       clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                                         rst_n,
+    input  logic                                                       rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                         valid_i,
-    input  logic     [       WORD_W-1:0]                 data_i,
-    input  logic     [ WORD_INDEX_W-1:0]                 word_index_i,
-    input  logic     [FRAME_INDEX_W-1:0]                 frame_index_i,
-    input  side_t                                        side_i,
-    output logic                                         valid_o,
-    output side_t                                        side_o,
-    output segment_t [  SC_SEGMENTS-1:0]                 segment_o,
-    output lane_t    [     SC_LANES-1:0]                 lane_o,
-    output logic     [              1:0]                 block_start_o,
-    output column_t  [              1:0][BLOCK_SIZE-1:0] column_o
+    input  logic                                                       valid_i,
+    input  logic     [       WORD_BITS-1:0]                               data_i,
+    input  logic     [ INDEX_W-1:0]                               word_index_i,
+    input  logic     [FRAME_W-1:0]                               frame_index_i,
+    input  side_t                                                      side_i,
+    output logic                                                       valid_o,
+    output side_t                                                      side_o,
+    output segment_t [  SC_SEGMENTS-1:0]                               segment_o,
+    output lane_t    [     SC_LANES-1:0]                               lane_o,
+    output logic     [              1:0]                               block_start_o,
+    output logic     [              1:0][BLOCK-1:0][SC_COLUMN_W-1:0] column_o
 );
 
-  import dsn_sc_tables_pkg::*;
-
-  localparam int unsigned INFO_COLUMNS = SLOT_INFO_BITS;
+  localparam int unsigned SC_SYN_W = syn_width(CFG);
+  localparam int unsigned SC_SLOT_W = sc_slot_w(CFG);
+  localparam int unsigned SC_ROW_W = sc_row_w(CFG);
+  localparam int unsigned SC_BLOCK_NUM_W = sc_block_num_w(CFG);
+  localparam int unsigned LANE_BITS = state_width(CFG);
+  localparam int unsigned LANE_OFFSET = sc_lane_offset(CFG);
+  localparam int unsigned INFO_COLUMNS = row_info_bits(CFG);
+  localparam int unsigned WORDS_PER_FRAME = frame_words(CFG);
+  localparam int unsigned FRAME_SLOTS = frame_slots(CFG);
+  localparam int unsigned FRAMES = CFG.mf_frames;
+  localparam int unsigned SC_SHIFT_BIAS = INFO_COLUMNS - 1;
+  localparam int unsigned SC_ROW_MARGIN = sc_row_margin(CFG);
   localparam int unsigned ALIGNED_W = SC_SEGMENTS * INFO_COLUMNS;
-  localparam int unsigned SHIFT_W = 10;
-  localparam int unsigned PADDED_W = ALIGNED_W + WORD_W + SC_SHIFT_BIAS;
-  localparam int unsigned LANE_BASE_W = 10;
-  localparam int unsigned U_W = 11;
-  localparam int unsigned WEIGHT_INDEX_W = 10;
-  localparam int unsigned FIELD_DEGREE = 10;
+  localparam int unsigned SHIFT_W = $clog2(WORD_BITS + SC_SHIFT_BIAS);
+  localparam int unsigned PADDED_W = ALIGNED_W + WORD_BITS + SC_SHIFT_BIAS;
+  localparam int unsigned U_W = ((SC_ROW_W > SC_SLOT_W) ? SC_ROW_W : SC_SLOT_W) + 2;
+  localparam int unsigned LANE_BASE_W = U_W - 1;
+  localparam int unsigned WEIGHT_INDEX_W = $clog2(BLOCK + SC_ROW_MARGIN);
+  localparam int unsigned FIELD_DEGREE = CFG.field_degree;
+  localparam int unsigned POWERS = CFG.t;
+  localparam int unsigned STEPS = (SC_LANES > SC_SEGMENTS) ? SC_LANES : SC_SEGMENTS;
   localparam int unsigned LANE_SYN_BITS = SC_SYN_W;
   localparam int unsigned LANE_CHECK_LOW = SC_SYN_W;
-  localparam logic [U_W-1:0] BLOCK_ROWS = U_W'(BLOCK_SIZE);
+  localparam logic [U_W-1:0] BLOCK_ROWS = U_W'(BLOCK);
 
-  if (CFG.block_size != BLOCK_SIZE || CFG.field_degree != FIELD_DEGREE) begin : g_cfg_check
-    $error("dsn_sc_seg_syndrome is built for 510 x 510 blocks over GF(2^10)");
-  end
+  typedef logic [SC_SYN_W-1:0] syn_t;
+  typedef logic [SC_COLUMN_W-1:0] column_t;
 
-  // Constant GF(2^10) multipliers, three syndromes side by side
+  // Layout of one frame word
+  typedef struct packed {
+    logic [SC_LANES-1:0]    lane_mask;  // parity lanes
+    logic [LANE_BASE_W-1:0] lane_base;  // frame slot of lane 0, two's complement
+    logic [SC_SEGMENTS-1:0] seg_valid;  // information segments present
+    logic [SC_SEGMENTS-1:0] seg_start;  // segments holding column 0
+    logic [SC_SEGMENTS-1:0] seg_end;    // segments holding the last information column
+    logic [SC_SLOT_W-1:0]   seg_slot;   // frame slot of segment 0
+    logic [SHIFT_W-1:0]     shift;      // word bit of column 0 of segment 0, plus the bias
+  } word_layout_t;
+
+  typedef word_layout_t [WORDS_PER_FRAME-1:0] word_table_t;
+  typedef logic [FRAMES-1:0][SC_ROW_W-1:0] frame_row_table_t;
+  typedef logic [FRAMES-1:0][SC_BLOCK_NUM_W-1:0] frame_block_table_t;
+  typedef syn_t [BLOCK-1:0] row_weight_table_t;
+  typedef syn_t [2**WEIGHT_INDEX_W-1:0] column_weight_table_t;
+  typedef logic [2*POWERS*STEPS-1:0][FIELD_DEGREE*FIELD_DEGREE-1:0] step_table_t;
+
+  // Tables from the layout function and the field. The package's weights and matrices are
+  // as wide as the largest field, so a smaller one leaves high bits unread.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic word_table_t word_layouts();
+    word_table_t layouts;
+    for (int unsigned word = 0; word < WORDS_PER_FRAME; word++) begin
+      layouts[word] = '0;
+    end
+    for (int unsigned slot = 0; slot < FRAME_SLOTS; slot++) begin
+      int unsigned first;
+      int unsigned last;
+      int unsigned parity;
+      int unsigned lane;
+      first = slot_bit_place(CFG, slot, 0);
+      last  = slot_bit_place(CFG, slot, INFO_COLUMNS - 1);
+      for (int unsigned word = first / WORD_BITS; word <= last / WORD_BITS; word++) begin
+        logic [$clog2(SC_SEGMENTS+1)-1:0] k;
+        if (layouts[word].seg_valid == '0) begin
+          layouts[word].seg_slot = SC_SLOT_W'(slot);
+          layouts[word].shift    = SHIFT_W'(first + SC_SHIFT_BIAS - word * WORD_BITS);
+        end
+        k = $bits(k)'(slot - 32'(layouts[word].seg_slot));
+        layouts[word].seg_valid[k] = 1'b1;
+        if (first / WORD_BITS == word) begin
+          layouts[word].seg_start[k] = 1'b1;
+        end
+        if (last / WORD_BITS == word) begin
+          layouts[word].seg_end[k] = 1'b1;
+        end
+      end
+      parity = slot_bit_place(CFG, slot, INFO_COLUMNS) / WORD_BITS;
+      lane = slot_lane(CFG, slot);
+      layouts[parity].lane_mask[lane] = 1'b1;
+      layouts[parity].lane_base = LANE_BASE_W'(slot - lane);
+    end
+    return layouts;
+  endfunction
+
+  function automatic frame_row_table_t frame_rows();
+    frame_row_table_t rows;
+    for (int unsigned frame = 0; frame < FRAMES; frame++) begin
+      rows[frame] = SC_ROW_W'(FRAME_SLOTS * frame % BLOCK);
+    end
+    return rows;
+  endfunction
+
+  function automatic frame_block_table_t frame_blocks();
+    frame_block_table_t blocks;
+    for (int unsigned frame = 0; frame < FRAMES; frame++) begin
+      blocks[frame] = SC_BLOCK_NUM_W'(FRAME_SLOTS * frame / BLOCK);
+    end
+    return blocks;
+  endfunction
+
+  function automatic row_weight_table_t row_weights();
+    row_weight_table_t weights;
+    for (int unsigned i = 0; i < BLOCK; i++) begin
+      logic [29:0] weight;
+      weight     = sc_row_weight(CFG, i);
+      weights[i] = weight[SC_SYN_W-1:0];
+    end
+    return weights;
+  endfunction
+
+  function automatic column_weight_table_t column_weights();
+    column_weight_table_t weights;
+    for (int unsigned entry = 0; entry < 2 ** WEIGHT_INDEX_W; entry++) begin
+      logic [29:0] weight;
+      weight         = sc_column_weight(CFG, entry);
+      weights[entry] = weight[SC_SYN_W-1:0];
+    end
+    return weights;
+  endfunction
+
+  function automatic step_table_t steps();
+    step_table_t matrices;
+    for (int unsigned step = 0; step < STEPS; step++) begin
+      for (int unsigned wrap = 0; wrap < 2; wrap++) begin
+        for (int unsigned j = 0; j < POWERS; j++) begin
+          logic [99:0] matrix;
+          matrix = sc_step(CFG, step, wrap, 2 * j + 1);
+          matrices[2*POWERS*step+POWERS*wrap+j] = matrix[FIELD_DEGREE*FIELD_DEGREE-1:0];
+        end
+      end
+    end
+    return matrices;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam word_table_t SC_WORD_LAYOUT = word_layouts();
+  localparam frame_row_table_t SC_FRAME_ROW = frame_rows();
+  localparam frame_block_table_t SC_FRAME_BLOCK = frame_blocks();
+  localparam row_weight_table_t SC_ROW_WEIGHT = row_weights();
+  localparam column_weight_table_t SC_COLUMN_WEIGHT = column_weights();
+  localparam step_table_t SC_STEP = steps();
+
+  // Constant multipliers in the field, the syndromes side by side
   function automatic syn_t step_weight(syn_t weight, int unsigned step, bit wrap);
     syn_t result;
     result = '0;
-    for (int unsigned j = 0; j < 3; j++) begin
+    for (int unsigned j = 0; j < POWERS; j++) begin
       logic [FIELD_DEGREE*FIELD_DEGREE-1:0] matrix;
-      matrix = SC_STEP[6*step+3*32'(wrap)+j];
+      matrix = SC_STEP[2*POWERS*step+POWERS*32'(wrap)+j];
       for (int unsigned b = 0; b < FIELD_DEGREE; b++) begin
         if (weight[FIELD_DEGREE*j+b]) begin
           result[FIELD_DEGREE*j+:FIELD_DEGREE] ^= matrix[FIELD_DEGREE*b+:FIELD_DEGREE];
@@ -68,9 +202,9 @@ module dsn_sc_seg_syndrome
   // Stage 1: input
   logic                      valid_q1;
   side_t                     side_q1;
-  logic  [       WORD_W-1:0] data_q1;
-  logic  [ WORD_INDEX_W-1:0] word_index_q1;
-  logic  [FRAME_INDEX_W-1:0] frame_index_q1;
+  logic  [       WORD_BITS-1:0] data_q1;
+  logic  [ INDEX_W-1:0] word_index_q1;
+  logic  [FRAME_W-1:0] frame_index_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +234,7 @@ module dsn_sc_seg_syndrome
   logic [       SHIFT_W-1:0] shift;
   logic [      SC_ROW_W-1:0] frame_row;
   logic [SC_BLOCK_NUM_W-1:0] frame_block;
-  logic [        WORD_W-1:0] info_bits;
+  logic [        WORD_BITS-1:0] info_bits;
   logic [           U_W-1:0] seg_base;
   logic [           U_W-1:0] seg_base_row;
   logic [SC_BLOCK_NUM_W-1:0] seg_base_block;
@@ -118,16 +252,16 @@ module dsn_sc_seg_syndrome
     shift       = '0;
     frame_row   = '0;
     frame_block = '0;
-    if (32'(word_index_q1) < FRAME_WORDS) begin
-      lane_mask = SC_WORD_LANE_MASK[word_index_q1];
-      lane_base = SC_WORD_LANE_BASE[word_index_q1];
-      seg_valid = SC_WORD_SEG_VALID[word_index_q1];
-      seg_first = SC_WORD_SEG_START[word_index_q1];
-      seg_last  = SC_WORD_SEG_END[word_index_q1];
-      seg_slot  = SC_WORD_SEG_SLOT[word_index_q1];
-      shift     = SC_WORD_SHIFT[word_index_q1];
+    if (32'(word_index_q1) < WORDS_PER_FRAME) begin
+      lane_mask = SC_WORD_LAYOUT[word_index_q1].lane_mask;
+      lane_base = SC_WORD_LAYOUT[word_index_q1].lane_base;
+      seg_valid = SC_WORD_LAYOUT[word_index_q1].seg_valid;
+      seg_first = SC_WORD_LAYOUT[word_index_q1].seg_start;
+      seg_last  = SC_WORD_LAYOUT[word_index_q1].seg_end;
+      seg_slot  = SC_WORD_LAYOUT[word_index_q1].seg_slot;
+      shift     = SC_WORD_LAYOUT[word_index_q1].shift;
     end
-    if (32'(frame_index_q1) < MF_FRAMES) begin
+    if (32'(frame_index_q1) < FRAMES) begin
       frame_row   = SC_FRAME_ROW[frame_index_q1];
       frame_block = SC_FRAME_BLOCK[frame_index_q1];
     end
@@ -152,17 +286,19 @@ module dsn_sc_seg_syndrome
       lane_base_block = frame_block;
     end
 
+    info_bits = data_q1;
     for (int unsigned lane = 0; lane < SC_LANES; lane++) begin
-      info_bits[SLOT_PARITY_BITS*lane+:SLOT_PARITY_BITS] =
-          lane_mask[lane] ? '0 : data_q1[SLOT_PARITY_BITS*lane+:SLOT_PARITY_BITS];
+      if (lane_mask[lane]) begin
+        info_bits[LANE_OFFSET+LANE_BITS*lane+:LANE_BITS] = '0;
+      end
     end
   end
 
   // Stage 2: layout
   logic                       valid_q2;
   side_t                      side_q2;
-  logic  [        WORD_W-1:0] info_q2;
-  logic  [        WORD_W-1:0] data_q2;
+  logic  [        WORD_BITS-1:0] info_q2;
+  logic  [        WORD_BITS-1:0] data_q2;
   logic  [      SC_LANES-1:0] lane_mask_q2;
   logic  [     SC_SLOT_W-1:0] lane_base_q2;
   logic  [   SC_SEGMENTS-1:0] seg_valid_q2;
@@ -255,7 +391,7 @@ module dsn_sc_seg_syndrome
   logic                       valid_q3;
   side_t                      side_q3;
   logic     [  ALIGNED_W-1:0] aligned_q3;
-  logic     [     WORD_W-1:0] lanes_q3;
+  logic     [     WORD_BITS-1:0] lanes_q3;
   segment_t [SC_SEGMENTS-1:0] seg_q3;
   lane_t    [   SC_LANES-1:0] lane_q3;
 
@@ -294,8 +430,8 @@ module dsn_sc_seg_syndrome
       end
     end
     for (int unsigned lane = 0; lane < SC_LANES; lane++) begin
-      logic [SLOT_PARITY_BITS-1:0] bits;
-      bits                = lanes_q3[SLOT_PARITY_BITS*lane+:SLOT_PARITY_BITS];
+      logic [LANE_BITS-1:0] bits;
+      bits                = lanes_q3[LANE_OFFSET+LANE_BITS*lane+:LANE_BITS];
       lane_o[lane]        = lane_q3[lane];
       lane_o[lane].check  = bits[LANE_CHECK_LOW+:2];
       lane_o[lane].parity = ^bits[LANE_SYN_BITS-1:0];
@@ -311,7 +447,7 @@ module dsn_sc_seg_syndrome
   // Column-half contributions, split by block number parity
   always_comb begin
     for (int unsigned g = 0; g < 2; g++) begin
-      for (int unsigned c = 0; c < BLOCK_SIZE; c++) begin
+      for (int unsigned c = 0; c < BLOCK; c++) begin
         column_o[g][c] = '0;
       end
       for (int unsigned c = 0; c < INFO_COLUMNS; c++) begin
@@ -323,10 +459,10 @@ module dsn_sc_seg_syndrome
         end
       end
       if (LANE_COLUMNS) begin
-        for (int unsigned t = 0; t < SLOT_PARITY_BITS; t++) begin
+        for (int unsigned t = 0; t < LANE_BITS; t++) begin
           for (int unsigned lane = 0; lane < SC_LANES; lane++) begin
             if (lane_q3[lane].valid && (lane_q3[lane].block[0] == 1'(g))
-                && lanes_q3[SLOT_PARITY_BITS*lane+t]) begin
+                && lanes_q3[LANE_OFFSET+LANE_BITS*lane+t]) begin
               column_o[g][INFO_COLUMNS+t] = column_o[g][INFO_COLUMNS+t]
                   ^ {1'b1, lane_q3[lane].weight};
             end
@@ -351,19 +487,23 @@ module dsn_sc_seg_syndrome
 
 `ifndef SYNTHESIS
   // Segments follow each other and only the last one can stop short
-  property p_segments_in_order;
-    @(posedge clk) disable iff (!rst_n)
-    valid_q3 && seg_q3[1].valid |-> seg_q3[0].valid && seg_q3[0].last && seg_q3[1].first;
-  endproperty
-  a_segments_in_order :
-  assert property (p_segments_in_order);
+  if (SC_SEGMENTS > 1) begin : g_second_segment
+    property p_segments_in_order;
+      @(posedge clk) disable iff (!rst_n)
+      valid_q3 && seg_q3[1].valid |-> seg_q3[0].valid && seg_q3[0].last && seg_q3[1].first;
+    endproperty
+    a_segments_in_order :
+    assert property (p_segments_in_order);
+  end
 
-  property p_third_segment;
-    @(posedge clk) disable iff (!rst_n)
-    valid_q3 && seg_q3[2].valid |-> seg_q3[1].last && !seg_q3[2].last;
-  endproperty
-  a_third_segment :
-  assert property (p_third_segment);
+  if (SC_SEGMENTS > 2) begin : g_third_segment
+    property p_third_segment;
+      @(posedge clk) disable iff (!rst_n)
+      valid_q3 && seg_q3[2].valid |-> seg_q3[1].last && !seg_q3[2].last;
+    endproperty
+    a_third_segment :
+    assert property (p_third_segment);
+  end
 
   // A block starts at most once in a word
   a_one_start :
@@ -372,7 +512,7 @@ module dsn_sc_seg_syndrome
   // Lanes of one word never wrap twice
   property p_lane_rows;
     @(posedge clk) disable iff (!rst_n)
-    valid_q3 |-> lane_q3[0].row < SC_ROW_W'(BLOCK_SIZE) || !lane_q3[0].valid;
+    valid_q3 |-> 32'(lane_q3[0].row) < BLOCK || !lane_q3[0].valid;
   endproperty
   a_lane_rows :
   assert property (p_lane_rows);

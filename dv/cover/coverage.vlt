@@ -8,5 +8,4 @@ coverage_off -file "*rtl/macros/*"
 
 // Constant tables, generated and checked against their generators
 coverage_off -file "*/rtl/dsn_gf_tables_pkg.sv"
-coverage_off -file "*/rtl/dsn_sc_tables_pkg.sv"
 coverage_off -file "*/rtl/dsn_rs_tables_pkg.sv"
