@@ -28,13 +28,19 @@ lint-lite:
 	$(VERILATOR_LINT) +define+DSN_LITE -f $(RTL_LITE_F)
 	$(SLANG_LINT) -D DSN_LITE -f $(RTL_LITE_F)
 
-# The decode core at the formal size (DSN_CFG_FORMAL), through its wrapper
+# The decode core and the receive decode path at the formal size (DSN_CFG_FORMAL), through
+# their wrappers
 FORMAL_CORE_TOP := dsn_sc_decode_core_formal
+FORMAL_PATH_TOP := dsn_rx_decode_path_formal
+FORMAL_PATH_RTL = $(CORE_RTL) rtl/dsn_sc_seg_pkg.sv rtl/dsn_sc_seg_syndrome.sv rtl/dsn_sc_arrival.sv
 
 lint-formal:
 	$(VERILATOR) --lint-only -Wall --top-module $(FORMAL_CORE_TOP) rtl/lint.vlt $(CORE_RTL) \
 	  dv/formal/$(FORMAL_CORE_TOP).sv
 	$(SLANG) --top $(FORMAL_CORE_TOP) -Wextra -Werror $(CORE_RTL) dv/formal/$(FORMAL_CORE_TOP).sv
+	$(VERILATOR) --lint-only -Wall --top-module $(FORMAL_PATH_TOP) rtl/lint.vlt $(FORMAL_PATH_RTL) \
+	  dv/formal/$(FORMAL_PATH_TOP).sv
+	$(SLANG) --top $(FORMAL_PATH_TOP) -Wextra -Werror $(FORMAL_PATH_RTL) dv/formal/$(FORMAL_PATH_TOP).sv
 
 # Sub-makes join the job pool of a parallel make (make -jN), so that builds and test runs
 # share its slots, and take -jN of their own otherwise

@@ -1,0 +1,172 @@
+// Receive decode path at the formal size: the arrival unit feeding the decode core, wired
+// as in dsn_fec. The window memory does not build at this size yet, so its flip handshake
+// and idle flag are free inputs here.
+module dsn_rx_decode_path_formal
+  import dsn_fec_pkg::*;
+#(
+    localparam dsn_cfg_t CFG = DSN_CFG_FORMAL,
+    localparam int unsigned BLOCK = CFG.block_size,
+    localparam int unsigned STATE_BITS = state_width(CFG),
+    localparam int unsigned ROW_W = $clog2(BLOCK),
+    localparam int unsigned WORD_BITS = CFG.word_width,
+    localparam int unsigned ADDR_W = $clog2(win_words(CFG)),
+    localparam int unsigned INDEX_W = $clog2(frame_words(CFG)),
+    localparam int unsigned FRAME_W = $clog2(CFG.mf_frames),
+    localparam int unsigned FLIPS = CFG.lanes * CFG.t,
+    localparam int unsigned LAT_W = latency_width(CFG)
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           test_mode_i,
+    input  logic                                           word_valid_i,
+    input  logic      [WORD_BITS-1:0]                      word_data_i,
+    input  logic      [   ADDR_W-1:0]                      word_addr_i,
+    input  logic      [  INDEX_W-1:0]                      word_index_i,
+    input  logic      [  FRAME_W-1:0]                      frame_index_i,
+    input  logic                                           mf_locked_i,
+    input  fec_mode_e                                      mode_i,
+    input  logic                                           mode_unknown_i,
+    input  logic                                           flush_i,
+    input  logic      [    LAT_W-1:0]                      latency_i,
+    input  logic      [          3:0]                      passes_i,
+    input  logic      [          3:0]                      veto_passes_i,
+    output logic      [    FLIPS-1:0]                      flip_valid_o,
+    output logic      [    FLIPS-1:0][          ADDR_W-1:0] flip_addr_o,
+    output logic      [    FLIPS-1:0][$clog2(WORD_BITS)-1:0] flip_bit_o,
+    output logic                                           flips_offered_o,
+    input  logic                                           flip_ready_i,
+    input  logic                                           flips_idle_i,
+    output logic                                           complete_valid_o,
+    output logic      [          2:0]                      complete_block_o,
+    output logic                                           flags_valid_o,
+    output logic      [          2:0]                      flags_block_o,
+    output logic                                           flags_protected_o,
+    output logic      [    BLOCK-1:0]                      bad_row_o,
+    output logic      [          9:0]                      uncorr_rows_o,
+    output logic                                           overrun_o,
+    output logic                                           dec_active_o
+);
+
+  // Port types at this size
+  typedef struct packed {
+    logic                 mode_unknown;
+    logic                 valid;
+    logic [WORD_BITS-1:0] data;
+    logic [ADDR_W-1:0]    addr;
+    logic [INDEX_W-1:0]   word_index;
+    logic [FRAME_W-1:0]   frame_index;
+    logic                 mf_locked;
+    fec_mode_e            mode;
+    logic                 flush;
+  } word_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic [ADDR_W-1:0]            addr;
+    logic [$clog2(WORD_BITS)-1:0] bit_index;
+  } flip_item_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [2:0]            block;
+    logic [ROW_W-1:0]      row;
+    logic [STATE_BITS-1:0] state;
+  } row_t;
+
+  typedef struct packed {
+    logic                             valid;
+    logic [2:0]                       block;
+    logic [BLOCK-1:0][STATE_BITS-1:0] state;
+  } col_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] block;
+  } event_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [2:0]       block;
+    logic             protected_block;
+    logic [BLOCK-1:0] bad_row;
+  } flags_t;
+
+  word_t                         word;
+  row_t       [ARRIVAL_ROWS-1:0] rows;
+  col_t                          col;
+  event_t                        complete;
+  flip_item_t [       FLIPS-1:0] flips;
+  flags_t                        flags;
+
+  always_comb begin
+    word.mode_unknown = mode_unknown_i;
+    word.valid        = word_valid_i;
+    word.data         = word_data_i;
+    word.addr         = word_addr_i;
+    word.word_index   = word_index_i;
+    word.frame_index  = frame_index_i;
+    word.mf_locked    = mf_locked_i;
+    word.mode         = mode_i;
+    word.flush        = flush_i;
+  end
+
+  dsn_sc_arrival #(
+      .CFG(CFG),
+      .rx_word_t(word_t),
+      .row_syn_t(row_t),
+      .col_load_t(col_t),
+      .blk_event_t(event_t)
+  ) u_sc_arrival (
+      .clk(clk),
+      .rst_n(rst_n),
+      .word_i(word),
+      .row_syn_o(rows),
+      .col_load_o(col),
+      .complete_o(complete)
+  );
+
+  dsn_sc_decode_core #(
+      .CFG(CFG),
+      .rx_word_t(word_t),
+      .flip_t(flip_item_t),
+      .row_syn_t(row_t),
+      .col_load_t(col_t),
+      .blk_event_t(event_t),
+      .blk_flags_t(flags_t)
+  ) u_sc_decode_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .test_mode_i(test_mode_i),
+      .word_i(word),
+      .row_syn_i(rows),
+      .col_load_i(col),
+      .complete_i(complete),
+      .latency_i(latency_i),
+      .passes_i(passes_i),
+      .veto_passes_i(veto_passes_i),
+      .flip_o(flips),
+      .flip_valid_o(flips_offered_o),
+      .flip_ready_i(flip_ready_i),
+      .flips_idle_i(flips_idle_i),
+      .flags_o(flags),
+      .uncorr_rows_o(uncorr_rows_o),
+      .overrun_o(overrun_o),
+      .dec_active_o(dec_active_o)
+  );
+
+  always_comb begin
+    for (int unsigned flip = 0; flip < FLIPS; flip++) begin
+      flip_valid_o[flip] = flips[flip].valid;
+      flip_addr_o[flip]  = flips[flip].addr;
+      flip_bit_o[flip]   = flips[flip].bit_index;
+    end
+  end
+
+  assign complete_valid_o  = complete.valid;
+  assign complete_block_o  = complete.block;
+  assign flags_valid_o     = flags.valid;
+  assign flags_block_o     = flags.block;
+  assign flags_protected_o = flags.protected_block;
+  assign bad_row_o         = flags.bad_row;
+
+endmodule
