@@ -48,6 +48,9 @@ module dsn_sc_arrival
   localparam int unsigned SC_SYN_W = syn_width(CFG);
   // Only the first two segments of a word can close a slot
   localparam int unsigned CLOSES = (SC_SEGMENTS < 2) ? SC_SEGMENTS : 2;
+  // At the formal size a slot closes in the word that carries its parity, so the lane takes
+  // the information sum straight from the close instead of from the buffer
+  localparam bit CLOSE_TO_LANE = sc_parity_distance(CFG) == 0;
 
   typedef logic [SC_SYN_W-1:0] syn_t;
 
@@ -261,6 +264,14 @@ module dsn_sc_arrival
       logic  info_ok;
       info = info_q[l][depth_of(lane[l].slot)];
       info_ok = info_ok_q[l][depth_of(lane[l].slot)] && !discard;
+      if (CLOSE_TO_LANE) begin
+        for (int unsigned k = 0; k < CLOSES; k++) begin
+          if (close[k] && (segment[k].slot == lane[l].slot)) begin
+            info    = close_info[k];
+            info_ok = close_ok[k];
+          end
+        end
+      end
       row_syn[l].valid = lane[l].valid && info_ok;
       row_syn[l].block = lane[l].block[BLOCK_TAG_W-1:0];
       row_syn[l].row = lane[l].row;
@@ -352,9 +363,10 @@ module dsn_sc_arrival
   end
 
 `ifndef SYNTHESIS
-  // A lane read and a slot close never meet on one entry
+  // A lane read and a slot close never meet on one entry, but where the close goes straight
+  // to the lane
   for (genvar l = 0; l < SC_LANES; l++) begin : g_lane_checks
-    for (genvar k = 0; k < CLOSES; k++) begin : g_close
+    for (genvar k = 0; k < (CLOSE_TO_LANE ? 0 : CLOSES); k++) begin : g_close
       a_no_collision :
       assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid && close[k] |-> lane_of(
           segment[k].slot

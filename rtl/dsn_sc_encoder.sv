@@ -19,8 +19,13 @@ module dsn_sc_encoder
     output tx_word_t out_o
 );
 
+  // A row's parity is in the buffer five cycles after the word that closes the row, and
+  // its lane leaves three cycles after its own word. Where the parity comes less than two
+  // words after the close (one word at the formal size), the lanes wait for it.
+  localparam int unsigned PARITY_WAIT = (sc_parity_distance(CFG) < 2)
+      ? 2 - sc_parity_distance(CFG) : 0;
   // Cycles from in_i to out_o
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned LATENCY = 4 + PARITY_WAIT;
   localparam int unsigned DELAY = LATENCY - 1;
   localparam int unsigned BLOCK = CFG.block_size;
   localparam int unsigned SC_SEGMENTS = sc_segments(CFG);
@@ -331,6 +336,28 @@ module dsn_sc_encoder
     end
   end
 
+  // Lanes in step with the output
+  lane_t [SC_LANES-1:0] lane_out;
+
+  if (PARITY_WAIT > 0) begin : g_lane_wait
+    lane_t [PARITY_WAIT-1:0][SC_LANES-1:0] lane_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_q <= '0;
+      end else begin
+        lane_q[0] <= lane;
+        for (int unsigned i = 1; i < PARITY_WAIT; i++) begin
+          lane_q[i] <= lane_q[i-1];
+        end
+      end
+    end
+
+    assign lane_out = lane_q[PARITY_WAIT-1];
+  end else begin : g_lane_now
+    assign lane_out = lane;
+  end
+
   // Output with the parity lanes filled in
   tx_word_t out_next;
 
@@ -338,8 +365,9 @@ module dsn_sc_encoder
     out_next       = word_q[DELAY-1];
     out_next.valid = valid_q[DELAY-1];
     for (int unsigned l = 0; l < SC_LANES; l++) begin
-      if (lane[l].valid) begin
-        out_next.data[LANE_OFFSET+LANE_BITS*l+:LANE_BITS] = parity_q[l][depth_of(lane[l].slot)];
+      if (lane_out[l].valid) begin
+        out_next.data[LANE_OFFSET+LANE_BITS*l+:LANE_BITS] =
+            parity_q[l][depth_of(lane_out[l].slot)];
       end
     end
   end
@@ -383,8 +411,8 @@ module dsn_sc_encoder
       written_q <= '0;
     end else begin
       for (int unsigned l = 0; l < SC_LANES; l++) begin
-        if (lane[l].valid) begin
-          written_q[l][depth_of(lane[l].slot)] <= 1'b0;
+        if (lane_out[l].valid) begin
+          written_q[l][depth_of(lane_out[l].slot)] <= 1'b0;
         end
       end
       for (int unsigned k = 0; k < CLOSES; k++) begin
@@ -401,8 +429,8 @@ module dsn_sc_encoder
         lane[l].slot
     ) == SC_LANE_W'(unsigned'(l)));
     a_lane_written :
-    assert property (@(posedge clk) disable iff (!rst_n) lane[l].valid |-> written_q[l][depth_of(
-        lane[l].slot
+    assert property (@(posedge clk) disable iff (!rst_n) lane_out[l].valid |-> written_q[l][depth_of(
+        lane_out[l].slot
     )]);
   end
 

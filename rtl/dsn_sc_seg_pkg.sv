@@ -45,6 +45,21 @@ package dsn_sc_seg_pkg;
     return (cut < cfg.row_slots) ? cut : cfg.row_slots;
   endfunction
 
+  // Fewest words from the one that ends the information of a slot to the one with its parity
+  function automatic int unsigned sc_parity_distance(dsn_cfg_t cfg);
+    int unsigned distance;
+    int unsigned words;
+    distance = frame_words(cfg);
+    for (int unsigned slot = 0; slot < frame_slots(cfg); slot++) begin
+      words = slot_bit_place(cfg, slot, row_info_bits(cfg)) / cfg.word_width
+          - slot_bit_place(cfg, slot, row_info_bits(cfg) - 1) / cfg.word_width;
+      if (words < distance) begin
+        distance = words;
+      end
+    end
+    return distance;
+  endfunction
+
   // Rows below 0 that the slot of lane 0 can point at
   function automatic int unsigned sc_row_margin(dsn_cfg_t cfg);
     return sc_lanes(cfg) - 1;
