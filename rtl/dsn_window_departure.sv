@@ -8,7 +8,8 @@ module dsn_window_departure
     parameter int unsigned LEAD = 2,
     // Narrower time for the formal proofs only
     parameter int unsigned TIME_W = LATENCY_W,
-    parameter int unsigned MIN_LATENCY = LATENCY_MIN
+    parameter int unsigned MIN_LATENCY = LATENCY_MIN,
+    parameter int unsigned DEFAULT_LATENCY = LATENCY_DEFAULT
 ) (
     input  logic              clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
@@ -42,7 +43,7 @@ module dsn_window_departure
   logic [SLICE_BITS-1:0] ram_rdata;
 
   // Registered, so the departure decision starts from a flop
-  localparam logic [TIME_W-1:0] LOOKUP_RESET = TIME_W'(LEAD) - TIME_W'(LATENCY_DEFAULT);
+  localparam logic [TIME_W-1:0] LOOKUP_RESET = TIME_W'(LEAD) - TIME_W'(DEFAULT_LATENCY);
 
   // The write owns phase 0, so a read that falls on it slips one cycle
   assign write_now = now[PHASE_W-1:0] == '0;

@@ -7,8 +7,13 @@
 module dsn_window_flip_in
   import dsn_fec_pkg::*;
 #(
+    parameter dsn_cfg_t CFG = DSN_CFG,
     parameter type flip_t = dsn_fec_pkg::flip_t,
-    parameter int unsigned MACROS = 2 * WIN_BANKS,
+    localparam int unsigned GROUP_FLIPS = CFG.lanes * CFG.t,
+    localparam int unsigned ROWS = win_rows(CFG),
+    localparam int unsigned BANKS = win_words(CFG) / ROWS,
+    localparam int unsigned BIT_W = $clog2(CFG.word_width),
+    parameter int unsigned MACROS = 2 * BANKS,
     parameter int unsigned LANES = 16,
     parameter int unsigned GROUPS = 4
 ) (
@@ -17,28 +22,31 @@ module dsn_window_flip_in
     // verilator lint_off SYNCASYNCNET
     input  logic                                                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  flip_t [FLIP_GROUP-1:0]                                  sc_flip_i,
+    input  flip_t [GROUP_FLIPS-1:0]                                  sc_flip_i,
     input  logic                                                    sc_valid_i,
     output logic                                                    sc_ready_o,
-    input  flip_t [FLIP_GROUP-1:0]                                  rs_flip_i,
+    input  flip_t [GROUP_FLIPS-1:0]                                  rs_flip_i,
     input  logic                                                    rs_valid_i,
     output logic                                                    rs_ready_o,
     output logic  [    MACROS-1:0][LANES-1:0]                       push_o,
-    output logic  [    MACROS-1:0][LANES-1:0][$clog2(WIN_ROWS)-1:0] push_row_o,
-    output logic  [    MACROS-1:0][LANES-1:0][      WORD_BIT_W-2:0] push_bit_o,
+    output logic  [    MACROS-1:0][LANES-1:0][$clog2(ROWS)-1:0] push_row_o,
+    output logic  [    MACROS-1:0][LANES-1:0][      BIT_W-2:0] push_bit_o,
     output logic                                                    push_sc_o,
     input  logic  [    MACROS-1:0]                                  room_i,
     output logic                                                    sc_idle_o
 );
 
-  localparam int unsigned ROW_W = $clog2(WIN_ROWS);
-  localparam int unsigned HALF_BIT_W = WORD_BIT_W - 1;
-  localparam int unsigned BANK_W = $clog2(WIN_BANKS);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned HALF_BIT_W = BIT_W - 1;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned WORDS = win_words(CFG);
+  localparam int unsigned ADDR_W = $clog2(WORDS);
   localparam int unsigned PRODUCT_W = 24;
-  // Row = addr div 10 by multiplying with 3,277 / 32,768, exact for addresses below 2,560
-  localparam logic [PRODUCT_W-1:0] ROW_FACTOR = PRODUCT_W'(3277);
+  // Row = addr div banks by multiplying with the reciprocal rounded up, 3,277 / 32,768 for
+  // 10 banks, exact for addresses below 2,560
   localparam int unsigned ROW_SHIFT = 15;
-  localparam int unsigned LANE_FLIPS = FLIP_GROUP / LANES;
+  localparam logic [PRODUCT_W-1:0] ROW_FACTOR = PRODUCT_W'(((1 << ROW_SHIFT) + BANKS - 1) / BANKS);
+  localparam int unsigned LANE_FLIPS = GROUP_FLIPS / LANES;
   localparam int unsigned GROUP_PTR_W = $clog2(GROUPS);
   localparam int unsigned GROUP_COUNT_W = GROUP_PTR_W + 1;
 
@@ -68,13 +76,13 @@ module dsn_window_flip_in
   end
 
   // Group FIFO
-  flip_t [       GROUPS-1:0][FLIP_GROUP-1:0] fifo;
+  flip_t [       GROUPS-1:0][GROUP_FLIPS-1:0] fifo;
   logic  [  GROUP_PTR_W-1:0]                 fifo_head;
   logic  [  GROUP_PTR_W-1:0]                 fifo_tail;
   logic  [GROUP_COUNT_W-1:0]                 fifo_used;
   logic                                      fifo_pop;
   logic                                      fifo_ready;
-  flip_t [   FLIP_GROUP-1:0]                 head_flip;
+  flip_t [   GROUP_FLIPS-1:0]                 head_flip;
   logic  [       GROUPS-1:0]                 fifo_sc;
   logic  [GROUP_COUNT_W-1:0]                 fifo_sc_used;
 
@@ -111,10 +119,10 @@ module dsn_window_flip_in
   end
 
   // Row of each flip at the FIFO head
-  logic [FLIP_GROUP-1:0][ROW_W-1:0] head_row;
+  logic [GROUP_FLIPS-1:0][ROW_W-1:0] head_row;
 
   always_comb begin
-    for (int i = 0; i < FLIP_GROUP; i++) begin
+    for (int i = 0; i < GROUP_FLIPS; i++) begin
       logic [PRODUCT_W-1:0] product;
       product = PRODUCT_W'(head_flip[i].addr) * ROW_FACTOR;
       head_row[i] = ROW_W'(product >> ROW_SHIFT);
@@ -124,10 +132,10 @@ module dsn_window_flip_in
   // Decode stage
   logic                               decode_valid;
   logic                               decode_sc;
-  flip_t [FLIP_GROUP-1:0]             decode_flip;
-  logic  [FLIP_GROUP-1:0][ ROW_W-1:0] decode_row;
-  logic  [FLIP_GROUP-1:0][BANK_W-1:0] decode_bank;
-  logic  [FLIP_GROUP-1:0][MACROS-1:0] decode_target;
+  flip_t [GROUP_FLIPS-1:0]             decode_flip;
+  logic  [GROUP_FLIPS-1:0][ ROW_W-1:0] decode_row;
+  logic  [GROUP_FLIPS-1:0][BANK_W-1:0] decode_bank;
+  logic  [GROUP_FLIPS-1:0][MACROS-1:0] decode_target;
   logic                               split_load;
 
   assign fifo_pop = fifo_ready && (!decode_valid || split_load);
@@ -151,22 +159,22 @@ module dsn_window_flip_in
     end
   end
 
-  // Bank = addr - 10 row, only the low bits are needed
+  // Bank = addr - banks x row, only the low bits are needed
   always_comb begin
-    for (int i = 0; i < FLIP_GROUP; i++) begin
-      logic [WIN_ADDR_W-1:0] tens;
-      tens = (WIN_ADDR_W'(decode_row[i]) << 3) + (WIN_ADDR_W'(decode_row[i]) << 1);
-      decode_bank[i] = BANK_W'(decode_flip[i].addr - tens);
-      decode_target[i] = MACROS'(1) << {decode_bank[i], decode_flip[i].bit_index[WORD_BIT_W-1]};
+    for (int i = 0; i < GROUP_FLIPS; i++) begin
+      logic [ADDR_W-1:0] row_start;
+      row_start = ADDR_W'(decode_row[i]) * ADDR_W'(BANKS);
+      decode_bank[i] = BANK_W'(decode_flip[i].addr - row_start);
+      decode_target[i] = MACROS'(1) << {decode_bank[i], decode_flip[i].bit_index[BIT_W-1]};
     end
   end
 
   // Split stage
-  logic [FLIP_GROUP-1:0]                 pending;
-  logic [FLIP_GROUP-1:0][    MACROS-1:0] target;
-  logic [FLIP_GROUP-1:0][     ROW_W-1:0] row;
-  logic [FLIP_GROUP-1:0][HALF_BIT_W-1:0] bit_index;
-  logic [FLIP_GROUP-1:0]                 taken;
+  logic [GROUP_FLIPS-1:0]                 pending;
+  logic [GROUP_FLIPS-1:0][    MACROS-1:0] target;
+  logic [GROUP_FLIPS-1:0][     ROW_W-1:0] row;
+  logic [GROUP_FLIPS-1:0][HALF_BIT_W-1:0] bit_index;
+  logic [GROUP_FLIPS-1:0]                 taken;
   logic                                  split_free;
   logic                                  split_sc;
 
@@ -203,7 +211,7 @@ module dsn_window_flip_in
       split_sc <= 1'b0;
     end else if (split_load) begin
       split_sc <= decode_sc;
-      for (int i = 0; i < FLIP_GROUP; i++) begin
+      for (int i = 0; i < GROUP_FLIPS; i++) begin
         pending[i] <= decode_flip[i].valid;
       end
     end else begin
@@ -215,7 +223,7 @@ module dsn_window_flip_in
     if (split_load) begin
       target <= decode_target;
       row    <= decode_row;
-      for (int i = 0; i < FLIP_GROUP; i++) begin
+      for (int i = 0; i < GROUP_FLIPS; i++) begin
         bit_index[i] <= decode_flip[i].bit_index[HALF_BIT_W-1:0];
       end
     end
@@ -247,7 +255,7 @@ module dsn_window_flip_in
   end
 
   initial begin
-    assert (FLIP_GROUP % LANES == 0)
+    assert (GROUP_FLIPS % LANES == 0)
     else $error("flip lanes must divide the group");
     assert (GROUPS == (1 << GROUP_PTR_W))
     else $error("group FIFO depth must be a power of two");
@@ -256,9 +264,9 @@ module dsn_window_flip_in
   a_address_range :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_ready |-> flips_in_range(head_flip));
 
-  function automatic logic flips_in_range(flip_t [FLIP_GROUP-1:0] flips);
-    for (int i = 0; i < FLIP_GROUP; i++) begin
-      if (flips[i].valid && 32'(flips[i].addr) >= WIN_WORDS) begin
+  function automatic logic flips_in_range(flip_t [GROUP_FLIPS-1:0] flips);
+    for (int i = 0; i < GROUP_FLIPS; i++) begin
+      if (flips[i].valid && 32'(flips[i].addr) >= WORDS) begin
         return 1'b0;
       end
     end
@@ -270,14 +278,14 @@ module dsn_window_flip_in
       decode_flip, decode_row, decode_bank
   ));
 
-  function automatic logic split_matches(flip_t [FLIP_GROUP-1:0] flips,
-                                         logic [FLIP_GROUP-1:0][ROW_W-1:0] rows,
-                                         logic [FLIP_GROUP-1:0][BANK_W-1:0] banks);
-    for (int i = 0; i < FLIP_GROUP; i++) begin
-      if (flips[i].valid && 32'(flips[i].addr) != 32'(rows[i]) * WIN_BANKS + 32'(banks[i])) begin
+  function automatic logic split_matches(flip_t [GROUP_FLIPS-1:0] flips,
+                                         logic [GROUP_FLIPS-1:0][ROW_W-1:0] rows,
+                                         logic [GROUP_FLIPS-1:0][BANK_W-1:0] banks);
+    for (int i = 0; i < GROUP_FLIPS; i++) begin
+      if (flips[i].valid && 32'(flips[i].addr) != 32'(rows[i]) * BANKS + 32'(banks[i])) begin
         return 1'b0;
       end
-      if (flips[i].valid && 32'(banks[i]) >= WIN_BANKS) begin
+      if (flips[i].valid && 32'(banks[i]) >= BANKS) begin
         return 1'b0;
       end
     end

@@ -6,20 +6,19 @@
 module dsn_window_memory
   import dsn_fec_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // The window has no build-time options
     parameter dsn_cfg_t CFG = DSN_CFG,
-    // verilator lint_on UNUSEDPARAM
     parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
     parameter type dep_word_t = dsn_fec_pkg::dep_word_t,
-    parameter type flip_t = dsn_fec_pkg::flip_t
+    parameter type flip_t = dsn_fec_pkg::flip_t,
+    localparam int unsigned TIME_W = latency_width(CFG),
+    localparam int unsigned GROUP_FLIPS = CFG.lanes * CFG.t
 ) (
     input  logic                         clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
     input  logic                         rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic        [ LATENCY_W-1:0] latency_i,
+    input  logic        [   TIME_W-1:0] latency_i,
     // The address and the flush are checked only, the window counts its own positions
     // verilator lint_off UNUSEDSIGNAL
     input  rx_word_t                     word_i,
@@ -27,10 +26,10 @@ module dsn_window_memory
     // word_i.valid two cycles ahead
     input  logic                         arrival_ahead_i,
     output dep_word_t                    dep_o,
-    input  flip_t       [FLIP_GROUP-1:0] sc_flip_i,
+    input  flip_t       [GROUP_FLIPS-1:0] sc_flip_i,
     input  logic                         sc_flip_valid_i,
     output logic                         sc_flip_ready_o,
-    input  flip_t       [FLIP_GROUP-1:0] rs_flip_i,
+    input  flip_t       [GROUP_FLIPS-1:0] rs_flip_i,
     input  logic                         rs_flip_valid_i,
     output logic                         rs_flip_ready_o,
     output logic                         sc_flips_idle_o,
@@ -38,13 +37,18 @@ module dsn_window_memory
     output logic                         early_o
 );
 
-  localparam int unsigned MACROS = 2 * WIN_BANKS;
-  localparam int unsigned HALF_W = WORD_W / 2;
-  localparam int unsigned ROW_W = $clog2(WIN_ROWS);
-  localparam int unsigned BANK_W = $clog2(WIN_BANKS);
-  localparam int unsigned META_W = 32;
+  localparam int unsigned ROWS = win_rows(CFG);
+  localparam int unsigned WORDS = win_words(CFG);
+  localparam int unsigned BANKS = WORDS / ROWS;
+  localparam int unsigned WORD_BITS = CFG.word_width;
+  localparam int unsigned INDEX_W = $clog2(frame_words(CFG));
+  localparam int unsigned FRAME_W = $clog2(CFG.mf_frames);
+  localparam int unsigned MACROS = 2 * BANKS;
+  localparam int unsigned HALF_W = WORD_BITS / 2;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned FLIP_QUEUE_DEPTH = 64;
-  localparam int unsigned FLIP_LANES = 16;
+  localparam int unsigned FLIP_LANES = (GROUP_FLIPS < 16) ? GROUP_FLIPS : 16;
   localparam int unsigned FLIP_POPS = 4;
   localparam int unsigned FLIP_GROUPS = 4;
   // Departure read to dep_o: one cycle in the macro, one in the output register
@@ -53,17 +57,19 @@ module dsn_window_memory
   localparam int unsigned SUM_W = MACRO_COUNT_W + $clog2(MACROS);
   localparam int unsigned RESIDUE_W = 20;
   localparam int unsigned OUT_COUNT_W = $bits(flip_count_o.ones);
-  localparam int unsigned RESIDENT_W = $clog2(WIN_WORDS + 1);
+  localparam int unsigned RESIDENT_W = $clog2(WORDS + 1);
   localparam int unsigned HALF_W_BITS = $clog2(HALF_W);
 
   typedef struct packed {
     logic                     mode_unknown;
     fec_mode_e                mode;
     logic                     mf_locked;
-    logic [FRAME_INDEX_W-1:0] frame_index;
-    logic [WORD_INDEX_W-1:0]  word_index;
-    logic [LATENCY_W-1:0]     arrival;
+    logic [FRAME_W-1:0] frame_index;
+    logic [INDEX_W-1:0]  word_index;
+    logic [TIME_W-1:0]     arrival;
   } meta_t;
+
+  localparam int unsigned META_W = $bits(meta_t);
 
   typedef struct packed {
     logic [BANK_W-1:0] bank;
@@ -73,7 +79,7 @@ module dsn_window_memory
   function automatic place_t next_place(place_t place);
     place_t next;
     next = place;
-    if (place.bank == BANK_W'(WIN_BANKS - 1)) begin
+    if (place.bank == BANK_W'(BANKS - 1)) begin
       next.bank = '0;
       next.row  = place.row + 1'b1;
     end else begin
@@ -83,12 +89,15 @@ module dsn_window_memory
   endfunction
 
   // Timing
-  logic [LATENCY_W-1:0] now;
-  logic [LATENCY_W-1:0] lookup;
+  logic [TIME_W-1:0] now;
+  logic [TIME_W-1:0] lookup;
   logic                 due;
 
   dsn_window_departure #(
-      .LEAD(READ_LEAD)
+      .LEAD(READ_LEAD),
+      .TIME_W(TIME_W),
+      .MIN_LATENCY(latency_min(CFG)),
+      .DEFAULT_LATENCY(latency_default(CFG))
   ) u_departure (
       .clk(clk),
       .rst_n(rst_n),
@@ -114,7 +123,7 @@ module dsn_window_memory
   // that the word replacing it arrives.
   assign timed     = due && early_pending == '0;
   assign skip      = due && early_pending != '0;
-  assign overwrite = arrival_ahead_i && resident == RESIDENT_W'(WIN_WORDS) && !timed;
+  assign overwrite = arrival_ahead_i && resident == RESIDENT_W'(WORDS) && !timed;
   assign depart    = timed || overwrite;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,7 +148,7 @@ module dsn_window_memory
   meta_t               arrive_meta;
   logic                buffer_valid;
   place_t              buffer_at;
-  logic   [WORD_W-1:0] buffer_data;
+  logic   [WORD_BITS-1:0] buffer_data;
   meta_t               buffer_meta;
   logic                buffer_write;
   logic                arrive_write;
@@ -189,6 +198,7 @@ module dsn_window_memory
   logic                                               input_sc_idle;
 
   dsn_window_flip_in #(
+      .CFG(CFG),
       .flip_t(flip_t),
       .MACROS(MACROS),
       .LANES (FLIP_LANES),
@@ -211,13 +221,13 @@ module dsn_window_memory
   );
 
   // Banks
-  logic [WIN_BANKS-1:0]                    bank_read;
-  logic [WIN_BANKS-1:0]                    bank_write;
-  logic [WIN_BANKS-1:0][        ROW_W-1:0] bank_row;
-  logic [WIN_BANKS-1:0][       WORD_W-1:0] bank_wdata;
-  logic [WIN_BANKS-1:0][       META_W-1:0] bank_wmeta;
-  logic [WIN_BANKS-1:0][       WORD_W-1:0] bank_rdata;
-  logic [WIN_BANKS-1:0][       META_W-1:0] bank_rmeta;
+  logic [BANKS-1:0]                    bank_read;
+  logic [BANKS-1:0]                    bank_write;
+  logic [BANKS-1:0][        ROW_W-1:0] bank_row;
+  logic [BANKS-1:0][       WORD_BITS-1:0] bank_wdata;
+  logic [BANKS-1:0][       META_W-1:0] bank_wmeta;
+  logic [BANKS-1:0][       WORD_BITS-1:0] bank_rdata;
+  logic [BANKS-1:0][       META_W-1:0] bank_rmeta;
 
   logic [   MACROS-1:0]                    macro_free;
   logic [   MACROS-1:0]                    rmw_ce;
@@ -230,7 +240,7 @@ module dsn_window_memory
   logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_pairs;
 
   always_comb begin
-    for (int b = 0; b < WIN_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       bank_read[b] = depart && depart_at.bank == BANK_W'(b);
       bank_write[b] = (buffer_write && buffer_at.bank == BANK_W'(b))
           || (arrive_write && arrive_at.bank == BANK_W'(b));
@@ -247,9 +257,9 @@ module dsn_window_memory
     end
   end
 
-  for (genvar b = 0; b < WIN_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     dsn_ram_sp #(
-        .DEPTH(WIN_ROWS),
+        .DEPTH(ROWS),
         .WIDTH(META_W)
     ) u_meta (
         .clk(clk),
@@ -267,7 +277,7 @@ module dsn_window_memory
       assign macro_free[M] = !bank_read[b] && !bank_write[b];
 
       dsn_ram_sp #(
-          .DEPTH(WIN_ROWS),
+          .DEPTH(ROWS),
           .WIDTH(HALF_W)
       ) u_data (
           .clk(clk),
@@ -284,7 +294,7 @@ module dsn_window_memory
           .DEPTH (FLIP_QUEUE_DEPTH),
           .PUSHES(FLIP_LANES),
           .POPS  (FLIP_POPS),
-          .ROWS  (WIN_ROWS),
+          .ROWS  (ROWS),
           .WIDTH (HALF_W)
       ) u_rmw (
           .clk(clk),
@@ -314,15 +324,15 @@ module dsn_window_memory
   logic                  read_valid;
   logic                  read_early;
   logic  [   BANK_W-1:0] read_bank;
-  logic  [LATENCY_W-1:0] read_lookup;
+  logic  [TIME_W-1:0] read_lookup;
   meta_t                 read_meta;
 
-  logic  [   WORD_W-1:0] read_data;
+  logic  [   WORD_BITS-1:0] read_data;
 
   always_comb begin
     read_data = '0;
     read_meta = '0;
-    for (int b = 0; b < WIN_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (read_bank == BANK_W'(b)) begin
         read_data = bank_rdata[b];
         read_meta = meta_t'(bank_rmeta[b]);
@@ -348,7 +358,7 @@ module dsn_window_memory
 
   logic               out_valid;
   logic               out_early;
-  logic  [WORD_W-1:0] out_data;
+  logic  [WORD_BITS-1:0] out_data;
   // The arrival time stops at the read stage
   // verilator lint_off UNUSEDSIGNAL
   meta_t              out_meta;
@@ -441,7 +451,7 @@ module dsn_window_memory
 `ifndef SYNTHESIS
   a_addr_tracks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word_i.valid |-> 32'(word_i.addr) == 32'(arrive_at.row) * WIN_BANKS + 32'(arrive_at.bank));
+      word_i.valid |-> 32'(word_i.addr) == 32'(arrive_at.row) * BANKS + 32'(arrive_at.bank));
 
   a_bank_conflict_resolved :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -457,7 +467,7 @@ module dsn_window_memory
   assert property (@(posedge clk) disable iff (!rst_n) depart |-> resident != '0);
 
   a_resident_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(resident) <= WIN_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(resident) <= WORDS);
 
   a_departure_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -482,13 +492,13 @@ module dsn_window_memory
       rs_flip_i
   ));
 
-  function automatic logic flips_resident(flip_t [FLIP_GROUP-1:0] flips);
+  function automatic logic flips_resident(flip_t [GROUP_FLIPS-1:0] flips);
     int unsigned oldest;
     int unsigned distance;
-    oldest = 32'(depart_at.row) * WIN_BANKS + 32'(depart_at.bank);
-    for (int i = 0; i < FLIP_GROUP; i++) begin
+    oldest = 32'(depart_at.row) * BANKS + 32'(depart_at.bank);
+    for (int i = 0; i < GROUP_FLIPS; i++) begin
       if (flips[i].valid) begin
-        distance = (32'(flips[i].addr) + WIN_WORDS - oldest) % WIN_WORDS;
+        distance = (32'(flips[i].addr) + WORDS - oldest) % WORDS;
         if (distance >= 32'(resident)) begin
           return 1'b0;
         end

@@ -269,7 +269,11 @@ module dsn_window_rmw #(
   // behind the mask to keep it off the row compare, and gather_flips adds the last step.
   logic               flips_step;
   logic               flips_keep;
+  // A run pops at most POPS entries, so with a queue far deeper than the word is wide the
+  // high bits of the pop count are never read
+  // verilator lint_off UNUSEDSIGNAL
   logic [    PTR_W:0] flips_added;
+  // verilator lint_on UNUSEDSIGNAL
   logic [FLIPS_W-1:0] flips_sum;
   logic [FLIPS_W-1:0] gather_flips;
   logic [FLIPS_W-1:0] flight_flips;
@@ -415,9 +419,12 @@ module dsn_window_rmw #(
 
   function automatic logic [COUNT_W-1:0] sum_lanes(logic [LANES-1:0][LANE_COUNT_W-1:0] counts);
     logic [COUNT_W-1:0] total;
+    logic [COUNT_W-1:0] count;
     total = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      total = total + COUNT_W'(counts[lane]);
+      count                   = '0;
+      count[LANE_COUNT_W-1:0] = counts[lane];
+      total                   = total + count;
     end
     return total;
   endfunction
