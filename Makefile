@@ -32,7 +32,9 @@ lint-lite:
 # their wrappers
 FORMAL_CORE_TOP := dsn_sc_decode_core_formal
 FORMAL_PATH_TOP := dsn_rx_decode_path_formal
-FORMAL_PATH_RTL = $(CORE_RTL) rtl/dsn_sc_seg_pkg.sv rtl/dsn_sc_seg_syndrome.sv rtl/dsn_sc_arrival.sv
+FORMAL_PATH_RTL = $(CORE_RTL) rtl/dsn_sc_seg_pkg.sv rtl/dsn_sc_seg_syndrome.sv rtl/dsn_sc_arrival.sv \
+  rtl/dsn_ram_sp.sv rtl/dsn_window_departure.sv rtl/dsn_window_flip_in.sv rtl/dsn_window_rmw.sv \
+  rtl/dsn_window_memory.sv
 
 lint-formal:
 	$(VERILATOR) --lint-only -Wall --top-module $(FORMAL_CORE_TOP) rtl/lint.vlt $(CORE_RTL) \

@@ -1,6 +1,5 @@
-// Receive decode path at the formal size: the arrival unit feeding the decode core, wired
-// as in dsn_fec. The window memory does not build at this size yet, so its flip handshake
-// and idle flag are free inputs here.
+// Receive decode path at the formal size: the arrival unit, the decode core and the window
+// memory, wired as in dsn_fec
 module dsn_rx_decode_path_formal
   import dsn_fec_pkg::*;
 #(
@@ -18,7 +17,8 @@ module dsn_rx_decode_path_formal
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic                                           test_mode_i,
-    input  logic                                           word_valid_i,
+    // Valid of the line word two cycles ahead, as the aligner gives it
+    input  logic                                           word_valid_ahead_i,
     input  logic      [WORD_BITS-1:0]                      word_data_i,
     input  logic      [   ADDR_W-1:0]                      word_addr_i,
     input  logic      [  INDEX_W-1:0]                      word_index_i,
@@ -34,8 +34,7 @@ module dsn_rx_decode_path_formal
     output logic      [    FLIPS-1:0][          ADDR_W-1:0] flip_addr_o,
     output logic      [    FLIPS-1:0][$clog2(WORD_BITS)-1:0] flip_bit_o,
     output logic                                           flips_offered_o,
-    input  logic                                           flip_ready_i,
-    input  logic                                           flips_idle_i,
+    output logic                                           flips_taken_o,
     output logic                                           complete_valid_o,
     output logic      [          2:0]                      complete_block_o,
     output logic                                           flags_valid_o,
@@ -44,7 +43,17 @@ module dsn_rx_decode_path_formal
     output logic      [    BLOCK-1:0]                      bad_row_o,
     output logic      [          9:0]                      uncorr_rows_o,
     output logic                                           overrun_o,
-    output logic                                           dec_active_o
+    output logic                                           dec_active_o,
+    output logic                                           client_valid_o,
+    output logic      [WORD_BITS-1:0]                      client_data_o,
+    output logic      [  INDEX_W-1:0]                      client_index_o,
+    output logic      [  FRAME_W-1:0]                      client_frame_o,
+    output logic                                           client_mf_locked_o,
+    output fec_mode_e                                      client_mode_o,
+    output logic                                           client_mode_unknown_o,
+    output logic                                           client_early_o,
+    output flip_count_t                                    flip_count_o,
+    output logic                                           early_o
 );
 
   // Port types at this size
@@ -59,6 +68,17 @@ module dsn_rx_decode_path_formal
     fec_mode_e            mode;
     logic                 flush;
   } word_t;
+
+  typedef struct packed {
+    logic                 mode_unknown;
+    logic                 valid;
+    logic [WORD_BITS-1:0] data;
+    logic [INDEX_W-1:0]   word_index;
+    logic [FRAME_W-1:0]   frame_index;
+    logic                 mf_locked;
+    fec_mode_e            mode;
+    logic                 early;
+  } dep_t;
 
   typedef struct packed {
     logic                         valid;
@@ -97,10 +117,22 @@ module dsn_rx_decode_path_formal
   event_t                        complete;
   flip_item_t [       FLIPS-1:0] flips;
   flags_t                        flags;
+  logic                          flip_ready;
+  logic                          flips_idle;
+  dep_t                          dep;
+  logic       [             1:0] valid_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_ahead_q <= '0;
+    end else begin
+      valid_ahead_q <= {valid_ahead_q[0], word_valid_ahead_i};
+    end
+  end
 
   always_comb begin
     word.mode_unknown = mode_unknown_i;
-    word.valid        = word_valid_i;
+    word.valid        = valid_ahead_q[1];
     word.data         = word_data_i;
     word.addr         = word_addr_i;
     word.word_index   = word_index_i;
@@ -146,12 +178,38 @@ module dsn_rx_decode_path_formal
       .veto_passes_i(veto_passes_i),
       .flip_o(flips),
       .flip_valid_o(flips_offered_o),
-      .flip_ready_i(flip_ready_i),
-      .flips_idle_i(flips_idle_i),
+      .flip_ready_i(flip_ready),
+      .flips_idle_i(flips_idle),
       .flags_o(flags),
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
       .dec_active_o(dec_active_o)
+  );
+
+  // No RS decoder at this size
+  dsn_window_memory #(
+      .CFG(CFG),
+      .rx_word_t(word_t),
+      .dep_word_t(dep_t),
+      .flip_t(flip_item_t)
+  ) u_window_memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .latency_i(latency_i),
+      .word_i(word),
+      .arrival_ahead_i(word_valid_ahead_i),
+      .dep_o(dep),
+      .sc_flip_i(flips),
+      .sc_flip_valid_i(flips_offered_o),
+      .sc_flip_ready_o(flip_ready),
+      .rs_flip_i('0),
+      .rs_flip_valid_i(1'b0),
+      // verilator lint_off PINCONNECTEMPTY
+      .rs_flip_ready_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .sc_flips_idle_o(flips_idle),
+      .flip_count_o(flip_count_o),
+      .early_o(early_o)
   );
 
   always_comb begin
@@ -162,6 +220,15 @@ module dsn_rx_decode_path_formal
     end
   end
 
+  assign flips_taken_o         = flips_offered_o && flip_ready;
+  assign client_valid_o        = dep.valid;
+  assign client_data_o         = dep.data;
+  assign client_index_o        = dep.word_index;
+  assign client_frame_o        = dep.frame_index;
+  assign client_mf_locked_o    = dep.mf_locked;
+  assign client_mode_o         = dep.mode;
+  assign client_mode_unknown_o = dep.mode_unknown;
+  assign client_early_o        = dep.early;
   assign complete_valid_o  = complete.valid;
   assign complete_block_o  = complete.block;
   assign flags_valid_o     = flags.valid;
