@@ -114,10 +114,10 @@ module dsn_sc_arrival
 
   // Word order check. A word lost in lock would otherwise join two unrelated halves of
   // one slot, so we drop partial state as at a flush.
-  logic                     last_seen_q;
-  logic [ INDEX_W-1:0] last_word_q;
+  logic               last_seen_q;
+  logic [INDEX_W-1:0] last_word_q;
   logic [FRAME_W-1:0] last_frame_q;
-  logic                     follows;
+  logic               follows;
 
   always_comb begin
     if (last_word_q == INDEX_W'(WORDS_PER_FRAME - 1)) begin
@@ -142,13 +142,13 @@ module dsn_sc_arrival
   end
 
   // Segment syndromes
-  logic                                       counts;
-  side_t                                      side_in;
-  logic                                       seg_valid;
-  side_t                                      side;
-  segment_t [SC_SEGMENTS-1:0]                 segment;
-  lane_t    [   SC_LANES-1:0]                 lane;
-  logic     [            1:0]                 block_start;
+  logic                                  counts;
+  side_t                                 side_in;
+  logic                                  seg_valid;
+  side_t                                 side;
+  segment_t [SC_SEGMENTS-1:0]            segment;
+  lane_t    [   SC_LANES-1:0]            lane;
+  logic     [            1:0]            block_start;
   column_t  [            1:0][BLOCK-1:0] seg_column;
 
   assign counts         = word_i.mf_locked && (word_i.mode == MODE_STAIRCASE);

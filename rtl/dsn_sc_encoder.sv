@@ -22,8 +22,11 @@ module dsn_sc_encoder
   // A row's parity is in the buffer five cycles after the word that closes the row, and
   // its lane leaves three cycles after its own word. Where the parity comes less than two
   // words after the close (one word at the formal size), the lanes wait for it.
-  localparam int unsigned PARITY_WAIT = (sc_parity_distance(CFG) < 2)
-      ? 2 - sc_parity_distance(CFG) : 0;
+  localparam int unsigned PARITY_WAIT = (sc_parity_distance(
+      CFG
+  ) < 2) ? 2 - sc_parity_distance(
+      CFG
+  ) : 0;
   // Cycles from in_i to out_o
   localparam int unsigned LATENCY = 4 + PARITY_WAIT;
   localparam int unsigned DELAY = LATENCY - 1;
@@ -115,9 +118,9 @@ module dsn_sc_encoder
   } target_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic                        buffer;
-    syn_t                        weight;
+    logic                 valid;
+    logic                 buffer;
+    syn_t                 weight;
     logic [LANE_BITS-1:0] bits;
   } row_parity_t;
 
@@ -148,11 +151,11 @@ module dsn_sc_encoder
   end
 
   // Segment syndromes
-  logic                                       seg_valid;
-  logic                                       seg_chain;
-  segment_t [SC_SEGMENTS-1:0]                 segment;
-  lane_t    [   SC_LANES-1:0]                 lane;
-  logic     [            1:0]                 block_start;
+  logic                                  seg_valid;
+  logic                                  seg_chain;
+  segment_t [SC_SEGMENTS-1:0]            segment;
+  lane_t    [   SC_LANES-1:0]            lane;
+  logic     [            1:0]            block_start;
   column_t  [            1:0][BLOCK-1:0] seg_column;
 
   dsn_sc_seg_syndrome #(
@@ -179,10 +182,10 @@ module dsn_sc_encoder
 
   // Column state of the block being built and of the one before
   column_t [1:0][BLOCK-1:0] column_q;
-  logic    [1:0]                 column_zero_q;
-  logic    [1:0]                 column_zero;
-  logic                          chain_now;
-  logic                          chain_previous;
+  logic    [1:0]            column_zero_q;
+  logic    [1:0]            column_zero;
+  logic                     chain_now;
+  logic                     chain_previous;
 
   // A chain start reads the block before it as zeros from its first word on
   assign chain_now      = seg_valid && seg_chain;
@@ -366,8 +369,7 @@ module dsn_sc_encoder
     out_next.valid = valid_q[DELAY-1];
     for (int unsigned l = 0; l < SC_LANES; l++) begin
       if (lane_out[l].valid) begin
-        out_next.data[LANE_OFFSET+LANE_BITS*l+:LANE_BITS] =
-            parity_q[l][depth_of(lane_out[l].slot)];
+        out_next.data[LANE_OFFSET+LANE_BITS*l+:LANE_BITS] = parity_q[l][depth_of(lane_out[l].slot)];
       end
     end
   end

@@ -51,8 +51,8 @@ package dsn_sc_seg_pkg;
     int unsigned words;
     distance = frame_words(cfg);
     for (int unsigned slot = 0; slot < frame_slots(cfg); slot++) begin
-      words = slot_bit_place(cfg, slot, row_info_bits(cfg)) / cfg.word_width
-          - slot_bit_place(cfg, slot, row_info_bits(cfg) - 1) / cfg.word_width;
+      words = slot_bit_place(cfg, slot, row_info_bits(cfg)) / cfg.word_width -
+          slot_bit_place(cfg, slot, row_info_bits(cfg) - 1) / cfg.word_width;
       if (words < distance) begin
         distance = words;
       end
@@ -68,13 +68,8 @@ package dsn_sc_seg_pkg;
   // Lane of the parity of frame slot `slot`, and its place among the slots of its frame
   // row that share the lane
   function automatic int unsigned slot_lane(dsn_cfg_t cfg, int unsigned slot);
-    return (slot_bit_place(
-        cfg, slot, row_info_bits(cfg)
-    ) % cfg.word_width - sc_lane_offset(
-        cfg
-    )) / state_width(
-        cfg
-    );
+    return (slot_bit_place(cfg, slot, row_info_bits(cfg)) % cfg.word_width - sc_lane_offset(cfg)) /
+        state_width(cfg);
   endfunction
 
   function automatic int unsigned slot_depth(dsn_cfg_t cfg, int unsigned slot);
@@ -89,8 +84,8 @@ package dsn_sc_seg_pkg;
     weight = '0;
     for (int unsigned j = 0; j < cfg.t; j++) begin
       weight |= 30'(dsn_bch_gf_pkg::gf_antilog(
-          cfg.field_degree, dsn_bch_gf_pkg::gf_t'((2 * j + 1) * exponent % order)
-      )) << (cfg.field_degree * j);
+                    cfg.field_degree, dsn_bch_gf_pkg::gf_t'((2 * j + 1) * exponent % order))) <<
+          (cfg.field_degree * j);
     end
     return weight;
   endfunction
@@ -118,16 +113,15 @@ package dsn_sc_seg_pkg;
     logic [99:0] matrix;
     int unsigned order;
     dsn_bch_gf_pkg::gf_t factor;
-    order  = (1 << cfg.field_degree) - 1;
+    order = (1 << cfg.field_degree) - 1;
     factor = dsn_bch_gf_pkg::gf_antilog(
         cfg.field_degree,
         dsn_bch_gf_pkg::gf_t'(power * (order + cfg.block_size * wrap - step) % order)
     );
     matrix = '0;
     for (int unsigned b = 0; b < cfg.field_degree; b++) begin
-      matrix |= 100'(dsn_bch_gf_pkg::gf_mul(
-          cfg.field_degree, factor, dsn_bch_gf_pkg::gf_t'(1 << b)
-      )) << (cfg.field_degree * b);
+      matrix |= 100'(dsn_bch_gf_pkg::gf_mul(cfg.field_degree, factor, dsn_bch_gf_pkg::gf_t'(1 << b))
+          ) << (cfg.field_degree * b);
     end
     return matrix;
   endfunction

@@ -22,22 +22,22 @@ module dsn_sc_seg_syndrome
     localparam int unsigned BLOCK = CFG.block_size,
     localparam int unsigned SC_COLUMN_W = syn_width(CFG) + 1
 ) (
-    input  logic                                                       clk,
+    input  logic                                                   clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                                                       rst_n,
+    input  logic                                                   rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                                       valid_i,
-    input  logic     [       WORD_BITS-1:0]                               data_i,
-    input  logic     [ INDEX_W-1:0]                               word_index_i,
-    input  logic     [FRAME_W-1:0]                               frame_index_i,
-    input  side_t                                                      side_i,
-    output logic                                                       valid_o,
-    output side_t                                                      side_o,
-    output segment_t [  SC_SEGMENTS-1:0]                               segment_o,
-    output lane_t    [     SC_LANES-1:0]                               lane_o,
-    output logic     [              1:0]                               block_start_o,
-    output logic     [              1:0][BLOCK-1:0][SC_COLUMN_W-1:0] column_o
+    input  logic                                                   valid_i,
+    input  logic     [  WORD_BITS-1:0]                             data_i,
+    input  logic     [    INDEX_W-1:0]                             word_index_i,
+    input  logic     [    FRAME_W-1:0]                             frame_index_i,
+    input  side_t                                                  side_i,
+    output logic                                                   valid_o,
+    output side_t                                                  side_o,
+    output segment_t [SC_SEGMENTS-1:0]                             segment_o,
+    output lane_t    [   SC_LANES-1:0]                             lane_o,
+    output logic     [            1:0]                             block_start_o,
+    output logic     [            1:0][BLOCK-1:0][SC_COLUMN_W-1:0] column_o
 );
 
   localparam int unsigned SC_SYN_W = syn_width(CFG);
@@ -200,11 +200,11 @@ module dsn_sc_seg_syndrome
   endfunction
 
   // Stage 1: input
-  logic                      valid_q1;
-  side_t                     side_q1;
-  logic  [       WORD_BITS-1:0] data_q1;
-  logic  [ INDEX_W-1:0] word_index_q1;
-  logic  [FRAME_W-1:0] frame_index_q1;
+  logic                  valid_q1;
+  side_t                 side_q1;
+  logic  [WORD_BITS-1:0] data_q1;
+  logic  [  INDEX_W-1:0] word_index_q1;
+  logic  [  FRAME_W-1:0] frame_index_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,7 +234,7 @@ module dsn_sc_seg_syndrome
   logic [       SHIFT_W-1:0] shift;
   logic [      SC_ROW_W-1:0] frame_row;
   logic [SC_BLOCK_NUM_W-1:0] frame_block;
-  logic [        WORD_BITS-1:0] info_bits;
+  logic [     WORD_BITS-1:0] info_bits;
   logic [           U_W-1:0] seg_base;
   logic [           U_W-1:0] seg_base_row;
   logic [SC_BLOCK_NUM_W-1:0] seg_base_block;
@@ -297,8 +297,8 @@ module dsn_sc_seg_syndrome
   // Stage 2: layout
   logic                       valid_q2;
   side_t                      side_q2;
-  logic  [        WORD_BITS-1:0] info_q2;
-  logic  [        WORD_BITS-1:0] data_q2;
+  logic  [     WORD_BITS-1:0] info_q2;
+  logic  [     WORD_BITS-1:0] data_q2;
   logic  [      SC_LANES-1:0] lane_mask_q2;
   logic  [     SC_SLOT_W-1:0] lane_base_q2;
   logic  [   SC_SEGMENTS-1:0] seg_valid_q2;
@@ -391,7 +391,7 @@ module dsn_sc_seg_syndrome
   logic                       valid_q3;
   side_t                      side_q3;
   logic     [  ALIGNED_W-1:0] aligned_q3;
-  logic     [     WORD_BITS-1:0] lanes_q3;
+  logic     [  WORD_BITS-1:0] lanes_q3;
   segment_t [SC_SEGMENTS-1:0] seg_q3;
   lane_t    [   SC_LANES-1:0] lane_q3;
 

@@ -17,23 +17,23 @@ module dsn_window_flip_in
     parameter int unsigned LANES = 16,
     parameter int unsigned GROUPS = 4
 ) (
-    input  logic                                                    clk,
+    input  logic                                                 clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                                                    rst_n,
+    input  logic                                                 rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  flip_t [GROUP_FLIPS-1:0]                                  sc_flip_i,
-    input  logic                                                    sc_valid_i,
-    output logic                                                    sc_ready_o,
-    input  flip_t [GROUP_FLIPS-1:0]                                  rs_flip_i,
-    input  logic                                                    rs_valid_i,
-    output logic                                                    rs_ready_o,
-    output logic  [    MACROS-1:0][LANES-1:0]                       push_o,
-    output logic  [    MACROS-1:0][LANES-1:0][$clog2(ROWS)-1:0] push_row_o,
-    output logic  [    MACROS-1:0][LANES-1:0][      BIT_W-2:0] push_bit_o,
-    output logic                                                    push_sc_o,
-    input  logic  [    MACROS-1:0]                                  room_i,
-    output logic                                                    sc_idle_o
+    input  flip_t [GROUP_FLIPS-1:0]                              sc_flip_i,
+    input  logic                                                 sc_valid_i,
+    output logic                                                 sc_ready_o,
+    input  flip_t [GROUP_FLIPS-1:0]                              rs_flip_i,
+    input  logic                                                 rs_valid_i,
+    output logic                                                 rs_ready_o,
+    output logic  [     MACROS-1:0][LANES-1:0]                   push_o,
+    output logic  [     MACROS-1:0][LANES-1:0][$clog2(ROWS)-1:0] push_row_o,
+    output logic  [     MACROS-1:0][LANES-1:0][       BIT_W-2:0] push_bit_o,
+    output logic                                                 push_sc_o,
+    input  logic  [     MACROS-1:0]                              room_i,
+    output logic                                                 sc_idle_o
 );
 
   localparam int unsigned ROW_W = $clog2(ROWS);
@@ -77,14 +77,14 @@ module dsn_window_flip_in
 
   // Group FIFO
   flip_t [       GROUPS-1:0][GROUP_FLIPS-1:0] fifo;
-  logic  [  GROUP_PTR_W-1:0]                 fifo_head;
-  logic  [  GROUP_PTR_W-1:0]                 fifo_tail;
-  logic  [GROUP_COUNT_W-1:0]                 fifo_used;
-  logic                                      fifo_pop;
-  logic                                      fifo_ready;
-  flip_t [   GROUP_FLIPS-1:0]                 head_flip;
-  logic  [       GROUPS-1:0]                 fifo_sc;
-  logic  [GROUP_COUNT_W-1:0]                 fifo_sc_used;
+  logic  [  GROUP_PTR_W-1:0]                  fifo_head;
+  logic  [  GROUP_PTR_W-1:0]                  fifo_tail;
+  logic  [GROUP_COUNT_W-1:0]                  fifo_used;
+  logic                                       fifo_pop;
+  logic                                       fifo_ready;
+  flip_t [  GROUP_FLIPS-1:0]                  head_flip;
+  logic  [       GROUPS-1:0]                  fifo_sc;
+  logic  [GROUP_COUNT_W-1:0]                  fifo_sc_used;
 
   assign fifo_ready = fifo_used != '0;
   assign head_flip  = fifo[fifo_head];
@@ -130,13 +130,13 @@ module dsn_window_flip_in
   end
 
   // Decode stage
-  logic                               decode_valid;
-  logic                               decode_sc;
+  logic                                decode_valid;
+  logic                                decode_sc;
   flip_t [GROUP_FLIPS-1:0]             decode_flip;
   logic  [GROUP_FLIPS-1:0][ ROW_W-1:0] decode_row;
   logic  [GROUP_FLIPS-1:0][BANK_W-1:0] decode_bank;
   logic  [GROUP_FLIPS-1:0][MACROS-1:0] decode_target;
-  logic                               split_load;
+  logic                                split_load;
 
   assign fifo_pop = fifo_ready && (!decode_valid || split_load);
 
@@ -175,8 +175,8 @@ module dsn_window_flip_in
   logic [GROUP_FLIPS-1:0][     ROW_W-1:0] row;
   logic [GROUP_FLIPS-1:0][HALF_BIT_W-1:0] bit_index;
   logic [GROUP_FLIPS-1:0]                 taken;
-  logic                                  split_free;
-  logic                                  split_sc;
+  logic                                   split_free;
+  logic                                   split_sc;
 
   always_comb begin
     taken = '0;

@@ -13,28 +13,28 @@ module dsn_window_memory
     localparam int unsigned TIME_W = latency_width(CFG),
     localparam int unsigned GROUP_FLIPS = CFG.lanes * CFG.t
 ) (
-    input  logic                         clk,
+    input  logic                          clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                         rst_n,
+    input  logic                          rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic        [   TIME_W-1:0] latency_i,
+    input  logic        [     TIME_W-1:0] latency_i,
     // The address and the flush are checked only, the window counts its own positions
     // verilator lint_off UNUSEDSIGNAL
-    input  rx_word_t                     word_i,
+    input  rx_word_t                      word_i,
     // verilator lint_on UNUSEDSIGNAL
     // word_i.valid two cycles ahead
-    input  logic                         arrival_ahead_i,
-    output dep_word_t                    dep_o,
+    input  logic                          arrival_ahead_i,
+    output dep_word_t                     dep_o,
     input  flip_t       [GROUP_FLIPS-1:0] sc_flip_i,
-    input  logic                         sc_flip_valid_i,
-    output logic                         sc_flip_ready_o,
+    input  logic                          sc_flip_valid_i,
+    output logic                          sc_flip_ready_o,
     input  flip_t       [GROUP_FLIPS-1:0] rs_flip_i,
-    input  logic                         rs_flip_valid_i,
-    output logic                         rs_flip_ready_o,
-    output logic                         sc_flips_idle_o,
-    output flip_count_t                  flip_count_o,
-    output logic                         early_o
+    input  logic                          rs_flip_valid_i,
+    output logic                          rs_flip_ready_o,
+    output logic                          sc_flips_idle_o,
+    output flip_count_t                   flip_count_o,
+    output logic                          early_o
 );
 
   localparam int unsigned ROWS = win_rows(CFG);
@@ -61,12 +61,12 @@ module dsn_window_memory
   localparam int unsigned HALF_W_BITS = $clog2(HALF_W);
 
   typedef struct packed {
-    logic                     mode_unknown;
-    fec_mode_e                mode;
-    logic                     mf_locked;
+    logic               mode_unknown;
+    fec_mode_e          mode;
+    logic               mf_locked;
     logic [FRAME_W-1:0] frame_index;
-    logic [INDEX_W-1:0]  word_index;
-    logic [TIME_W-1:0]     arrival;
+    logic [INDEX_W-1:0] word_index;
+    logic [TIME_W-1:0]  arrival;
   } meta_t;
 
   localparam int unsigned META_W = $bits(meta_t);
@@ -91,7 +91,7 @@ module dsn_window_memory
   // Timing
   logic [TIME_W-1:0] now;
   logic [TIME_W-1:0] lookup;
-  logic                 due;
+  logic              due;
 
   dsn_window_departure #(
       .LEAD(READ_LEAD),
@@ -145,14 +145,14 @@ module dsn_window_memory
   end
 
   // Arrival writes, the departure read wins a bank and the arrival waits a cycle
-  meta_t               arrive_meta;
-  logic                buffer_valid;
-  place_t              buffer_at;
+  meta_t                  arrive_meta;
+  logic                   buffer_valid;
+  place_t                 buffer_at;
   logic   [WORD_BITS-1:0] buffer_data;
-  meta_t               buffer_meta;
-  logic                buffer_write;
-  logic                arrive_write;
-  logic                arrive_wait;
+  meta_t                  buffer_meta;
+  logic                   buffer_write;
+  logic                   arrive_write;
+  logic                   arrive_wait;
 
   always_comb begin
     arrive_meta              = '0;
@@ -201,7 +201,7 @@ module dsn_window_memory
       .CFG(CFG),
       .flip_t(flip_t),
       .MACROS(MACROS),
-      .LANES (FLIP_LANES),
+      .LANES(FLIP_LANES),
       .GROUPS(FLIP_GROUPS)
   ) u_flip_in (
       .clk(clk),
@@ -221,23 +221,23 @@ module dsn_window_memory
   );
 
   // Banks
-  logic [BANKS-1:0]                    bank_read;
-  logic [BANKS-1:0]                    bank_write;
-  logic [BANKS-1:0][        ROW_W-1:0] bank_row;
-  logic [BANKS-1:0][       WORD_BITS-1:0] bank_wdata;
-  logic [BANKS-1:0][       META_W-1:0] bank_wmeta;
-  logic [BANKS-1:0][       WORD_BITS-1:0] bank_rdata;
-  logic [BANKS-1:0][       META_W-1:0] bank_rmeta;
+  logic [ BANKS-1:0]                    bank_read;
+  logic [ BANKS-1:0]                    bank_write;
+  logic [ BANKS-1:0][        ROW_W-1:0] bank_row;
+  logic [ BANKS-1:0][    WORD_BITS-1:0] bank_wdata;
+  logic [ BANKS-1:0][       META_W-1:0] bank_wmeta;
+  logic [ BANKS-1:0][    WORD_BITS-1:0] bank_rdata;
+  logic [ BANKS-1:0][       META_W-1:0] bank_rmeta;
 
-  logic [   MACROS-1:0]                    macro_free;
-  logic [   MACROS-1:0]                    rmw_ce;
-  logic [   MACROS-1:0]                    rmw_we;
-  logic [   MACROS-1:0][        ROW_W-1:0] rmw_addr;
-  logic [   MACROS-1:0][       HALF_W-1:0] rmw_wdata;
-  logic [   MACROS-1:0]                    rmw_sc_idle;
-  logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_ones;
-  logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_zeros;
-  logic [   MACROS-1:0][MACRO_COUNT_W-1:0] macro_pairs;
+  logic [MACROS-1:0]                    macro_free;
+  logic [MACROS-1:0]                    rmw_ce;
+  logic [MACROS-1:0]                    rmw_we;
+  logic [MACROS-1:0][        ROW_W-1:0] rmw_addr;
+  logic [MACROS-1:0][       HALF_W-1:0] rmw_wdata;
+  logic [MACROS-1:0]                    rmw_sc_idle;
+  logic [MACROS-1:0][MACRO_COUNT_W-1:0] macro_ones;
+  logic [MACROS-1:0][MACRO_COUNT_W-1:0] macro_zeros;
+  logic [MACROS-1:0][MACRO_COUNT_W-1:0] macro_pairs;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -324,10 +324,10 @@ module dsn_window_memory
   logic                  read_valid;
   logic                  read_early;
   logic  [   BANK_W-1:0] read_bank;
-  logic  [TIME_W-1:0] read_lookup;
+  logic  [   TIME_W-1:0] read_lookup;
   meta_t                 read_meta;
 
-  logic  [   WORD_BITS-1:0] read_data;
+  logic  [WORD_BITS-1:0] read_data;
 
   always_comb begin
     read_data = '0;
@@ -356,12 +356,12 @@ module dsn_window_memory
     end
   end
 
-  logic               out_valid;
-  logic               out_early;
+  logic                  out_valid;
+  logic                  out_early;
   logic  [WORD_BITS-1:0] out_data;
   // The arrival time stops at the read stage
   // verilator lint_off UNUSEDSIGNAL
-  meta_t              out_meta;
+  meta_t                 out_meta;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,46 +14,46 @@ module dsn_rx_decode_path_formal
     localparam int unsigned FLIPS = CFG.lanes * CFG.t,
     localparam int unsigned LAT_W = latency_width(CFG)
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           test_mode_i,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               test_mode_i,
     // Valid of the line word two cycles ahead, as the aligner gives it
-    input  logic                                           word_valid_ahead_i,
-    input  logic      [WORD_BITS-1:0]                      word_data_i,
-    input  logic      [   ADDR_W-1:0]                      word_addr_i,
-    input  logic      [  INDEX_W-1:0]                      word_index_i,
-    input  logic      [  FRAME_W-1:0]                      frame_index_i,
-    input  logic                                           mf_locked_i,
-    input  fec_mode_e                                      mode_i,
-    input  logic                                           mode_unknown_i,
-    input  logic                                           flush_i,
-    input  logic      [    LAT_W-1:0]                      latency_i,
-    input  logic      [          3:0]                      passes_i,
-    input  logic      [          3:0]                      veto_passes_i,
-    output logic      [    FLIPS-1:0]                      flip_valid_o,
-    output logic      [    FLIPS-1:0][          ADDR_W-1:0] flip_addr_o,
-    output logic      [    FLIPS-1:0][$clog2(WORD_BITS)-1:0] flip_bit_o,
-    output logic                                           flips_offered_o,
-    output logic                                           flips_taken_o,
-    output logic                                           complete_valid_o,
-    output logic      [          2:0]                      complete_block_o,
-    output logic                                           flags_valid_o,
-    output logic      [          2:0]                      flags_block_o,
-    output logic                                           flags_protected_o,
-    output logic      [    BLOCK-1:0]                      bad_row_o,
-    output logic      [          9:0]                      uncorr_rows_o,
-    output logic                                           overrun_o,
-    output logic                                           dec_active_o,
-    output logic                                           client_valid_o,
-    output logic      [WORD_BITS-1:0]                      client_data_o,
-    output logic      [  INDEX_W-1:0]                      client_index_o,
-    output logic      [  FRAME_W-1:0]                      client_frame_o,
-    output logic                                           client_mf_locked_o,
-    output fec_mode_e                                      client_mode_o,
-    output logic                                           client_mode_unknown_o,
-    output logic                                           client_early_o,
-    output flip_count_t                                    flip_count_o,
-    output logic                                           early_o
+    input  logic                                               word_valid_ahead_i,
+    input  logic        [WORD_BITS-1:0]                        word_data_i,
+    input  logic        [   ADDR_W-1:0]                        word_addr_i,
+    input  logic        [  INDEX_W-1:0]                        word_index_i,
+    input  logic        [  FRAME_W-1:0]                        frame_index_i,
+    input  logic                                               mf_locked_i,
+    input  fec_mode_e                                          mode_i,
+    input  logic                                               mode_unknown_i,
+    input  logic                                               flush_i,
+    input  logic        [    LAT_W-1:0]                        latency_i,
+    input  logic        [          3:0]                        passes_i,
+    input  logic        [          3:0]                        veto_passes_i,
+    output logic        [    FLIPS-1:0]                        flip_valid_o,
+    output logic        [    FLIPS-1:0][           ADDR_W-1:0] flip_addr_o,
+    output logic        [    FLIPS-1:0][$clog2(WORD_BITS)-1:0] flip_bit_o,
+    output logic                                               flips_offered_o,
+    output logic                                               flips_taken_o,
+    output logic                                               complete_valid_o,
+    output logic        [          2:0]                        complete_block_o,
+    output logic                                               flags_valid_o,
+    output logic        [          2:0]                        flags_block_o,
+    output logic                                               flags_protected_o,
+    output logic        [    BLOCK-1:0]                        bad_row_o,
+    output logic        [          9:0]                        uncorr_rows_o,
+    output logic                                               overrun_o,
+    output logic                                               dec_active_o,
+    output logic                                               client_valid_o,
+    output logic        [WORD_BITS-1:0]                        client_data_o,
+    output logic        [  INDEX_W-1:0]                        client_index_o,
+    output logic        [  FRAME_W-1:0]                        client_frame_o,
+    output logic                                               client_mf_locked_o,
+    output fec_mode_e                                          client_mode_o,
+    output logic                                               client_mode_unknown_o,
+    output logic                                               client_early_o,
+    output flip_count_t                                        flip_count_o,
+    output logic                                               early_o
 );
 
   // Port types at this size
@@ -229,11 +229,11 @@ module dsn_rx_decode_path_formal
   assign client_mode_o         = dep.mode;
   assign client_mode_unknown_o = dep.mode_unknown;
   assign client_early_o        = dep.early;
-  assign complete_valid_o  = complete.valid;
-  assign complete_block_o  = complete.block;
-  assign flags_valid_o     = flags.valid;
-  assign flags_block_o     = flags.block;
-  assign flags_protected_o = flags.protected_block;
-  assign bad_row_o         = flags.bad_row;
+  assign complete_valid_o      = complete.valid;
+  assign complete_block_o      = complete.block;
+  assign flags_valid_o         = flags.valid;
+  assign flags_block_o         = flags.block;
+  assign flags_protected_o     = flags.protected_block;
+  assign bad_row_o             = flags.bad_row;
 
 endmodule
