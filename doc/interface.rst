@@ -1158,3 +1158,7 @@ frames of the multiframe, where the full size keeps 16. The row flags count
 the rows in pairs instead of 16 chunks. The component decoder's request and
 response keep their full-size fields at both sizes, and the third flip of a
 response is never valid at t = 2.
+The arrival unit keeps its 16 row-state outputs at both sizes, and at the
+formal size only the first carries a row, because a word holds exactly one
+block row. The window memory has 3 banks of 32 rows there, and a flip group holds 8
+flips, t = 2 from each of the 4 decoders.
