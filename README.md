@@ -115,7 +115,7 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block, which no stimulus within the specification seems to reach. |
-| Formal proof of the decode core | The whole receive decode path (arrival unit, decode core and window memory) and the staircase encoder build at the formal size of the specification, and `make lint-formal` lints the decode core and the receive decode path (`dv/formal/dsn_rx_decode_path_formal.sv`) at that size. No proof reads them yet, so the core's three invariants are not proved as a whole. The rewrite of these units for the formal size is meant to leave the full build as it was: `dsn_window_flip_in`, `dsn_window_rmw` and `dsn_window_departure` were proved equal to their earlier RTL at full size (`dv/scripts/rtl_equiv.sh`), the arrival unit's word layout, weight and step tables and the encoder's parity map were found equal to those of the generator they replace, and `loop_ber4.5e-3_full`, `loop_ber1e-3_full`, `latency_full`, `rs_8_errors`, `align_offsets` and `stall_pattern` pass on the full build and `loop_ber1e-3_full` on the lite build, with the same latency of 2,553 cycles. `dsn_sc_seg_syndrome`, `dsn_sc_arrival`, `dsn_sc_encoder` and `dsn_window_memory` are not proved equal (the first ran out of its time budget part-way, the others are too large for the script). The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. The rewrite that gives these units their sizes from the configuration is meant to leave the full build unchanged. It passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL at full size, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of the earlier RTL gave no answer within its budget of 40 minutes) |
+| Formal proof of the decode core | The whole receive decode path (arrival unit, decode core and window memory) and the staircase encoder build at the formal size of the specification, and `make lint-formal` lints the decode core and the receive decode path (`dv/formal/dsn_rx_decode_path_formal.sv`) at that size. No proof reads them yet, so the core's three invariants are not proved as a whole. The rewrite of these units for the formal size is meant to leave the full build as it was: `dsn_window_flip_in`, `dsn_window_rmw` and `dsn_window_departure` were proved equal to their earlier RTL at full size (`dv/scripts/rtl_equiv.sh`), the arrival unit's word layout, weight and step tables and the encoder's parity map were found equal to those of the generator they replace, and `loop_ber4.5e-3_full`, `loop_ber1e-3_full`, `latency_full`, `rs_8_errors`, `align_offsets` and `stall_pattern` pass on the full build and `loop_ber1e-3_full` on the lite build, with the same latency of 2,553 cycles. `dsn_sc_arrival`, `dsn_sc_encoder` and `dsn_window_memory` are not proved equal: the script ran out of memory within 6 GB on `dsn_sc_arrival`, its segment syndrome unit alone was stopped by its time budget with 18,068 of 40,571 signals proved and none failed, and the other two were not run. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`); the whole store is proved only up to step 5 after reset. The rewrite that gives these units their sizes from the configuration is meant to leave the full build unchanged. It passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL at full size, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of the earlier RTL gave no answer within its budget of 40 minutes) |
 | Timing | Assembled from the unit netlists made with this release's border budgets, the whole top meets 320 MHz with +33 ps (`make synth`) and the lite build with +34 ps (`make synth-lite`), once the aligner's unbuffered `word_o` net of 44 loads is modeled in both units alone, by its load on the aligner and its slew on the scheduler (`doc/implementation.rst`, Border budgets). The margin is small, and the scheduler's reported slack moves by more than that from run to run. Under that slew the scheduler alone misses by 63 ps on `word_i` into its row flags, where at the top the word arrives 220 ps before the end of its budget (`make synth-unit-dsn_window_scheduler`). About 210 ps of what the units alone did not see on this path were two nets of over 200 loads inside the scheduler, which a unit alone counts as the buffer trees of layout and the assembled top times with all their pins (`doc/implementation.rst`, Results). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are not laid out, so `make pnr-units`, which lists both, fails. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair (`doc/implementation.rst`). No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
