@@ -34,12 +34,13 @@ FORMAL_CORE_TOP := dsn_sc_decode_core_formal
 FORMAL_PATH_TOP := dsn_rx_decode_path_formal
 FORMAL_PATH_RTL = $(CORE_RTL) rtl/dsn_sc_seg_pkg.sv rtl/dsn_sc_seg_syndrome.sv rtl/dsn_sc_arrival.sv \
   rtl/dsn_ram_sp.sv rtl/dsn_window_departure.sv rtl/dsn_window_flip_in.sv rtl/dsn_window_rmw.sv \
-  rtl/dsn_window_memory.sv
+  rtl/dsn_window_memory.sv rtl/dsn_formal_pkg.sv
 
 lint-formal:
 	$(VERILATOR) --lint-only -Wall --top-module $(FORMAL_CORE_TOP) rtl/lint.vlt $(CORE_RTL) \
+	  rtl/dsn_formal_pkg.sv dv/formal/$(FORMAL_CORE_TOP).sv
+	$(SLANG) --top $(FORMAL_CORE_TOP) -Wextra -Werror $(CORE_RTL) rtl/dsn_formal_pkg.sv \
 	  dv/formal/$(FORMAL_CORE_TOP).sv
-	$(SLANG) --top $(FORMAL_CORE_TOP) -Wextra -Werror $(CORE_RTL) dv/formal/$(FORMAL_CORE_TOP).sv
 	$(VERILATOR) --lint-only -Wall --top-module $(FORMAL_PATH_TOP) rtl/lint.vlt $(FORMAL_PATH_RTL) \
 	  dv/formal/$(FORMAL_PATH_TOP).sv
 	$(SLANG) --top $(FORMAL_PATH_TOP) -Wextra -Werror $(FORMAL_PATH_RTL) dv/formal/$(FORMAL_PATH_TOP).sv

@@ -232,7 +232,8 @@ Each unit is laid out through a wrapper in ``syn/formal``
 (``dsn_syndrome_store_formal``, ``dsn_window_scheduler_formal``). The wrapper
 holds one instance of the unit with the parameters that
 ``dsn_sc_decode_core`` gives it at that size, and its ports have the unit's
-names and the types of that size (``dsn_unit_formal_pkg``). It adds no
+names and the types of that size (``rtl/dsn_formal_pkg.sv``, which the
+formal wrappers of ``dv/formal`` share). It adds no
 logic. Because the port names are kept, the border budgets of
 ``syn/constraints.sdc`` apply to the wrappers as they stand. These budgets
 are the figures of the full-size units, and we keep them because they are

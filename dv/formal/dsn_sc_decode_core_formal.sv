@@ -51,48 +51,13 @@ module dsn_sc_decode_core_formal
     output logic                                                dec_active_o
 );
 
-  typedef struct packed {
-    logic                 mode_unknown;
-    logic                 valid;
-    logic [WORD_BITS-1:0] data;
-    logic [ADDR_W-1:0]    addr;
-    logic [INDEX_W-1:0]   word_index;
-    logic [FRAME_W-1:0]   frame_index;
-    logic                 mf_locked;
-    fec_mode_e            mode;
-    logic                 flush;
-  } word_t;
-
-  typedef struct packed {
-    logic                         valid;
-    logic [ADDR_W-1:0]            addr;
-    logic [$clog2(WORD_BITS)-1:0] bit_index;
-  } flip_item_t;
-
-  typedef struct packed {
-    logic                  valid;
-    logic [2:0]            block;
-    logic [ROW_W-1:0]      row;
-    logic [STATE_BITS-1:0] state;
-  } row_t;
-
-  typedef struct packed {
-    logic                             valid;
-    logic [2:0]                       block;
-    logic [BLOCK-1:0][STATE_BITS-1:0] state;
-  } col_t;
-
-  typedef struct packed {
-    logic       valid;
-    logic [2:0] block;
-  } event_t;
-
-  typedef struct packed {
-    logic             valid;
-    logic [2:0]       block;
-    logic             protected_block;
-    logic [BLOCK-1:0] bad_row;
-  } flags_t;
+  // Port types of this size
+  typedef dsn_formal_pkg::rx_word_t word_t;
+  typedef dsn_formal_pkg::flip_t flip_item_t;
+  typedef dsn_formal_pkg::row_syn_t row_t;
+  typedef dsn_formal_pkg::col_load_t col_t;
+  typedef dsn_formal_pkg::blk_event_t event_t;
+  typedef dsn_formal_pkg::blk_flags_t flags_t;
 
   word_t                         word;
   row_t       [ARRIVAL_ROWS-1:0] rows;

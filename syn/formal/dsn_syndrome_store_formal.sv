@@ -7,8 +7,8 @@ module dsn_syndrome_store_formal #(
     localparam int unsigned SLOTS = dsn_sched_pkg::SLOTS,
     localparam int unsigned TAGS = dsn_sched_pkg::TAGS,
     localparam int unsigned UPD_PORTS = dsn_sched_pkg::UPD_PORTS,
-    localparam int unsigned GROUP_W = dsn_unit_formal_pkg::GROUP_W,
-    localparam int unsigned STATE_W = dsn_unit_formal_pkg::STATE_W
+    localparam int unsigned GROUP_W = dsn_formal_pkg::GROUP_W,
+    localparam int unsigned STATE_W = dsn_formal_pkg::STATE_W
 ) (
     input logic clk,
     // The unit's assertions sample the reset through disable iff.
@@ -16,17 +16,17 @@ module dsn_syndrome_store_formal #(
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic test_mode_i,
-    input dsn_unit_formal_pkg::row_syn_t [dsn_fec_pkg::ARRIVAL_ROWS-1:0] row_syn_i,
+    input dsn_formal_pkg::row_syn_t [dsn_fec_pkg::ARRIVAL_ROWS-1:0] row_syn_i,
     input dsn_sched_pkg::slot_t [TAGS-1:0] tag_slot_i,
     input logic [TAGS-1:0] tag_mapped_i,
-    input dsn_unit_formal_pkg::col_load_t col_load_i,
+    input dsn_formal_pkg::col_load_t col_load_i,
     input logic col_valid_i,
     input dsn_sched_pkg::slot_t col_slot_i,
     input logic clear_valid_i,
     input dsn_sched_pkg::slot_t clear_slot_i,
-    input dsn_unit_formal_pkg::store_upd_t [LANES-1:0] own_i,
+    input dsn_formal_pkg::store_upd_t [LANES-1:0] own_i,
     input logic [LANES-1:0] fail_i,
-    input dsn_unit_formal_pkg::store_upd_t [LANES-1:0][UPD_PORTS-1:0] upd_i,
+    input dsn_formal_pkg::store_upd_t [LANES-1:0][UPD_PORTS-1:0] upd_i,
     input dsn_sched_pkg::slot_t arriving_slot_i,
     output logic [LANES-1:0] lane_ready_o,
     input dsn_sched_pkg::slot_t read_slot_i,
@@ -43,9 +43,9 @@ module dsn_syndrome_store_formal #(
       .CFG(CFG),
       .NEAR_DEPTH(dsn_fec_pkg::near_depth(CFG)),
       .ARRIVING_DEPTH(dsn_fec_pkg::arriving_depth(CFG)),
-      .row_syn_t(dsn_unit_formal_pkg::row_syn_t),
-      .col_load_t(dsn_unit_formal_pkg::col_load_t),
-      .upd_t(dsn_unit_formal_pkg::store_upd_t)
+      .row_syn_t(dsn_formal_pkg::row_syn_t),
+      .col_load_t(dsn_formal_pkg::col_load_t),
+      .upd_t(dsn_formal_pkg::store_upd_t)
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),

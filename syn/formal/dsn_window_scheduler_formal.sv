@@ -9,17 +9,17 @@ module dsn_window_scheduler_formal #(
     localparam int unsigned SLOTS = dsn_sched_pkg::SLOTS,
     localparam int unsigned TAGS = dsn_sched_pkg::TAGS,
     localparam int unsigned UPD_PORTS = dsn_sched_pkg::UPD_PORTS,
-    localparam int unsigned GROUP_W = dsn_unit_formal_pkg::GROUP_W,
-    localparam int unsigned STATE_W = dsn_unit_formal_pkg::STATE_W
+    localparam int unsigned GROUP_W = dsn_formal_pkg::GROUP_W,
+    localparam int unsigned STATE_W = dsn_formal_pkg::STATE_W
 ) (
     input  logic                                                             clk,
     // The unit's assertions sample the reset through disable iff.
     // verilator lint_off SYNCASYNCNET
     input  logic                                                             rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  dsn_unit_formal_pkg::rx_word_t                                    word_i,
-    input  dsn_unit_formal_pkg::blk_event_t                                  complete_i,
-    input  dsn_unit_formal_pkg::col_load_t                                   col_load_i,
+    input  dsn_formal_pkg::rx_word_t                                    word_i,
+    input  dsn_formal_pkg::blk_event_t                                  complete_i,
+    input  dsn_formal_pkg::col_load_t                                   col_load_i,
     input  logic                            [  LATENCY_W-1:0]                latency_i,
     input  logic                            [            3:0]                passes_i,
     input  logic                            [            3:0]                veto_passes_i,
@@ -29,9 +29,9 @@ module dsn_window_scheduler_formal #(
     output dsn_sched_pkg::slot_t                                             col_slot_o,
     output logic                                                             clear_valid_o,
     output dsn_sched_pkg::slot_t                                             clear_slot_o,
-    output dsn_unit_formal_pkg::store_upd_t [      LANES-1:0]                own_o,
+    output dsn_formal_pkg::store_upd_t [      LANES-1:0]                own_o,
     output logic                            [      LANES-1:0]                fail_o,
-    output dsn_unit_formal_pkg::store_upd_t [      LANES-1:0][UPD_PORTS-1:0] upd_o,
+    output dsn_formal_pkg::store_upd_t [      LANES-1:0][UPD_PORTS-1:0] upd_o,
     output dsn_sched_pkg::slot_t                                             arriving_slot_o,
     input  logic                            [      LANES-1:0]                lane_ready_i,
     output dsn_sched_pkg::slot_t                                             read_slot_o,
@@ -45,11 +45,11 @@ module dsn_window_scheduler_formal #(
     output dsn_fec_pkg::bch_req_t           [      LANES-1:0]                req_o,
     input  dsn_fec_pkg::bch_resp_t          [      LANES-1:0]                resp_i,
     output logic                                                             dec_enable_o,
-    output dsn_unit_formal_pkg::flip_t      [GROUP_FLIPS-1:0]                flip_o,
+    output dsn_formal_pkg::flip_t      [GROUP_FLIPS-1:0]                flip_o,
     output logic                                                             flip_valid_o,
     input  logic                                                             flip_ready_i,
     input  logic                                                             flips_idle_i,
-    output dsn_unit_formal_pkg::blk_flags_t                                  flags_o,
+    output dsn_formal_pkg::blk_flags_t                                  flags_o,
     output logic                            [            9:0]                uncorr_rows_o,
     output logic                                                             overrun_o
 );
@@ -57,14 +57,14 @@ module dsn_window_scheduler_formal #(
   dsn_window_scheduler #(
       .CFG(CFG),
       .OUTSTANDING(dsn_fec_pkg::outstanding(CFG)),
-      .rx_word_t(dsn_unit_formal_pkg::rx_word_t),
-      .col_load_t(dsn_unit_formal_pkg::col_load_t),
-      .blk_event_t(dsn_unit_formal_pkg::blk_event_t),
-      .blk_flags_t(dsn_unit_formal_pkg::blk_flags_t),
-      .flip_t(dsn_unit_formal_pkg::flip_t),
+      .rx_word_t(dsn_formal_pkg::rx_word_t),
+      .col_load_t(dsn_formal_pkg::col_load_t),
+      .blk_event_t(dsn_formal_pkg::blk_event_t),
+      .blk_flags_t(dsn_formal_pkg::blk_flags_t),
+      .flip_t(dsn_formal_pkg::flip_t),
       .req_t(dsn_fec_pkg::bch_req_t),
       .resp_t(dsn_fec_pkg::bch_resp_t),
-      .upd_t(dsn_unit_formal_pkg::store_upd_t)
+      .upd_t(dsn_formal_pkg::store_upd_t)
   ) u_scheduler (
       .clk(clk),
       .rst_n(rst_n),

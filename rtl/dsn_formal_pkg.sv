@@ -1,5 +1,5 @@
-// Port types of the decode core's units at the formal size
-package dsn_unit_formal_pkg;
+// Port types of the decode core's units and the window memory at the formal size
+package dsn_formal_pkg;
 
   localparam dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG_FORMAL;
 
@@ -24,6 +24,17 @@ package dsn_unit_formal_pkg;
     dsn_fec_pkg::fec_mode_e mode;
     logic                   flush;
   } rx_word_t;
+
+  typedef struct packed {
+    logic                   mode_unknown;
+    logic                   valid;
+    logic [WORD_W-1:0]      data;
+    logic [INDEX_W-1:0]     word_index;
+    logic [FRAME_W-1:0]     frame_index;
+    logic                   mf_locked;
+    dsn_fec_pkg::fec_mode_e mode;
+    logic                   early;
+  } dep_word_t;
 
   typedef struct packed {
     logic                  valid;
