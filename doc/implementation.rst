@@ -1553,6 +1553,44 @@ build reserves far more address space than it uses. The store's part
 stopped in the same way under 20 GB and built under 40 GB, so
 ``GATE_MEMORY`` is 40 GB.
 
+Netlists of the release RTL
+---------------------------
+
+The gate-level runs and the whole-top timing use the unit netlists of commit
+632ea35. After them, the arrival unit, the encoder and the window memory were
+rewritten so that they also build at the formal size, with every full-size
+table and figure meant to stay as it was. Their netlists were not made
+again. Instead, the equivalence checker proves each of the three netlists of
+632ea35 equal to the rewritten RTL, with ``make equiv PNR_UNIT=NAME`` and
+``PNR_RESULTS`` and ``EQ_STAGES`` pointing at the synthesized netlist and its
+stages, so that the check reads the synthesized netlist in place of a
+routed one. The rest of the RTL in these netlists is unchanged since 632ea35.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Wall time
+   * - ``dsn_sc_arrival``
+     - 272,776
+     - equivalent (exit 0)
+     - 4 min 49 s
+   * - ``dsn_sc_encoder``
+     - 231,946
+     - equivalent (exit 0)
+     - 5 min 44 s
+   * - ``dsn_window_memory``
+     - 378,529
+     - equivalent (exit 0), its 31 macros compared at their pins
+     - about 8 min
+
+The runs took two threads each for the arrival unit and the encoder, which
+ran at the same time, and four for the window memory. Only the synthesized
+netlists were checked. The routed netlists of these units in the layout
+results are of earlier RTL and were not compared with the rewritten one.
+
 What was not run
 ----------------
 
