@@ -98,10 +98,10 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 94.3% of lines (1,882 of 1,996) and 98.1% of branches (1,164 of 1,186) merged over the unit benches and both builds of a `.ci/run` of this release on six cores; 45 of 46 cover points hit, the other listed as a known gap. That run's own coverage step failed, because the cover points of a module with type parameters carry a suffix in the data; `make coverage` on the same data with the fix (commit 9024bff) gave these figures | `make coverage` |
-| Formal | invariants proved at small size | 17 proofs and 2 simulation runs (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded, the sequencer's row side of the block veto unbounded at the formal and the full size, crossing-update router bounded at 5 steps), all 19 passed in one run on a shared machine (729 s wall, 1,196 s of processor time). The 14 of the earlier set passed in the six-core `.ci/run` of this release (973 s wall, 982 s of processor time). The decode core builds and lints at the formal size (`make lint-formal`), but its three invariants are not proved as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the six-core `.ci/run` of this release (2,198 s wall, 2,911 s of processor time) and again in its two-core run. Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
-| CI time | about half an hour, and well under two hours on two cores | Every step passed in each of three `.ci/run`s of this release on clean clones with an empty HOME. On two cores (`taskset -c 0,1`, `CI_JOBS=2`, commit 45b1652): 6,537 s (109 minutes) with 12,907 s of processor time, mutant table 2,963 s wall (2,991 s), proofs 924 s (928 s), lint and elaboration 279 s (264 s), tests 6,531 s (8,712 s), coverage 5 s; the cover-point fix of commit 9024bff was copied into that clone before its coverage step, and the later commits change constraints, documents and four mutant line numbers. On the other six cores (`taskset -c 2-7`, `CI_JOBS=6`): 2,205 s (37 minutes) with 11,123 s of processor time on commit 936655b (lint and elaboration 192 s wall, proofs 973 s, mutants 2,198 s, tests 2,081 s; its coverage step failed on the cover-point names, fixed in 9024bff), and 2,938 s (49 minutes) with 13,862 s on commit 5c243b7, while a synthesis run shared those cores. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two releases that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. No run on all eight cores of an otherwise idle machine was made | `.ci/run` |
+| Coverage | 90% of lines and branches, every cover point | 91.5% of lines (1,894 of 2,069) and 93.9% of branches (1,164 of 1,240) merged over the unit benches and both builds in the final `.ci/run` of this release (commit 4945edb, six cores); 45 of 46 cover points hit, and the other (`c_veto_block_row`) is proved unreachable and listed as a known gap with its proof. The figures were 94.3% and 98.1% before the arrival unit was rewritten for the formal size: its segment syndrome unit now computes its tables in functions that run only at elaboration, and their 53 lines and 53 branches count as never run (`dsn_sc_seg_syndrome.sv` at 60.2%); they are not excluded | `make coverage` |
+| Formal | invariants proved at small size | 17 proofs and 2 simulation runs of their concurrent forms (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded, the sequencer's row side of the block veto unbounded at the formal and at the full size, crossing-update router bounded at 5 steps), all 19 passed in the final `.ci/run` of this release (1,065 s wall, 976 s of processor time, six cores shared with the other steps). The decode core and the whole receive decode path build and lint at the formal size (`make lint-formal`), but the three invariants are not proved over the core as a whole (known issue) | `make formal` |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this release (2,337 s wall, 2,842 s of processor time). Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. Five rows follow their lines to new places after the formal-size rewrite, and m10 takes the renamed frame word count on its line with the same fault. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
+| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this release (commit 4945edb, a clean clone with an empty HOME, `CI_JOBS` from the six cores of the machine, while a layout and equivalence runs shared it) took 2,862 s (48 minutes) with 11,343 s of processor time: lint and elaboration 307 s wall, proofs 1,065 s, mutant table 2,337 s, tests 2,855 s (7,254 s of processor time), coverage 3 s, every step passing. It was not run on two cores; at its processor time two cores need at least 95 minutes. Earlier in this release, every step passed in each of three `.ci/run`s on clean clones with an empty HOME. On two cores (`taskset -c 0,1`, `CI_JOBS=2`, commit 45b1652): 6,537 s (109 minutes) with 12,907 s of processor time, mutant table 2,963 s wall (2,991 s), proofs 924 s (928 s), lint and elaboration 279 s (264 s), tests 6,531 s (8,712 s), coverage 5 s; the cover-point fix of commit 9024bff was copied into that clone before its coverage step, and the later commits change constraints, documents and four mutant line numbers. On the other six cores (`taskset -c 2-7`, `CI_JOBS=6`): 2,205 s (37 minutes) with 11,123 s of processor time on commit 936655b (lint and elaboration 192 s wall, proofs 973 s, mutants 2,198 s, tests 2,081 s; its coverage step failed on the cover-point names, fixed in 9024bff), and 2,938 s (49 minutes) with 13,862 s on commit 5c243b7, while a synthesis run shared those cores. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two releases that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. No run on all eight cores of an otherwise idle machine was made | `.ci/run` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
@@ -125,7 +125,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | Assembled from the unit netlists made with this release's border budgets, the whole top meets 320 MHz with +33 ps (`make synth`) and the lite build with +34 ps (`make synth-lite`), once the aligner's unbuffered `word_o` net of 44 loads is modeled in both units alone, by its load on the aligner and its slew on the scheduler (`doc/implementation.rst`, Border budgets). The margin is small, and the scheduler's reported slack moves by more than that from run to run. Under that slew the scheduler alone misses by 63 ps on `word_i` into its row flags, where at the top the word arrives 220 ps before the end of its budget (`make synth-unit-dsn_window_scheduler`). About 210 ps of what the units alone did not see on this path were two nets of over 200 loads inside the scheduler, which a unit alone counts as the buffer trees of layout and the assembled top times with all their pins (`doc/implementation.rst`, Results). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The routed netlists of the arrival unit, the encoder and the window memory were proved equal to the RTL they were laid out from, which was rewritten afterwards to build at the formal size. Their synthesized netlists are proved equal to the rewritten RTL, but the routed ones were not compared with it and were not made again. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | On two cores `.ci/run` took 109 minutes, under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour. It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
+| CI time | On two cores `.ci/run` took 109 minutes (commit 45b1652), under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour (48 minutes in the final run). It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
 | Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
