@@ -1587,9 +1587,22 @@ routed one. The rest of the RTL in these netlists is unchanged since 632ea35.
      - about 8 min
 
 The runs took two threads each for the arrival unit and the encoder, which
-ran at the same time, and four for the window memory. Only the synthesized
-netlists were checked. The routed netlists of these units in the layout
-results are of earlier RTL and were not compared with the rewritten one.
+ran at the same time, and four for the window memory.
+
+The encoder and the window memory were then laid out again from these
+netlists (``make pnr-only PNR_UNIT=NAME PNR_CORES=2``, the two at once) and
+their routed netlists checked against the rewritten RTL
+(``make equiv PNR_UNIT=NAME``). Both layouts gave exactly the figures of the
+results table above, which came from the same netlists: the encoder 264,769
+cells, setup +1,321 / +1,734 ps and hold +11 / +6 ps, in 20 min 31 s with a
+peak of 3.8 GB, and the window memory 486,062 cells, setup +241 / +548 ps
+and hold +21 / +10 ps, in 40 min 31 s with a peak of 6.5 GB, each with
+every net routed and no router DRC violation. The checker proved both
+routed netlists equal to the rewritten RTL (encoder about 11 minutes,
+window memory about 6 minutes, two threads each). The arrival unit was not
+laid out again. Its routed netlist in the table is of the RTL before the
+rewrite and under the earlier budget of ``col_load_o``, and it was not
+compared with the rewritten RTL.
 
 What was not run
 ----------------

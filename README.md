@@ -123,7 +123,7 @@ runner fails on any other failure and on a listed test that passes.
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. |
 | Formal proof of the decode core | The whole receive decode path (arrival unit, decode core and window memory) and the staircase encoder build at the formal size of the specification, and `make lint-formal` lints the decode core and the receive decode path (`dv/formal/dsn_rx_decode_path_formal.sv`) at that size. No proof reads the whole core, and no property wrapper of it with its own shadow of the window bits has been written, so its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`), and the whole store only up to step 5 after reset. The unbounded store proof `syndrome_store.target_first` (`make formal-slow`) no longer fails its induction, but was still undecided at its limit of 1,800 s. The crossing-update router is proved only up to step 4 after reset (`sched_route.settled_5`); step 6 was not finished after 342 s. The rewrites that give these units their sizes from the configuration are meant to leave the full build unchanged. For the arrival unit, the encoder and the window memory, the equivalence checker proves the new RTL equal to the unit netlists of commit 632ea35 that the gate-level runs and the whole-top timing use (`make equiv PNR_UNIT=NAME` with `PNR_RESULTS` set to the synthesized netlist's folder, see `doc/implementation.rst`); `dsn_window_flip_in`, `dsn_window_rmw` and `dsn_window_departure` were also proved equal to their earlier RTL (`dv/scripts/rtl_equiv.sh`). The earlier rewrite of the store and the scheduler passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of commit f2c6353 gave no answer within its budget of 40 minutes); the netlists of these units that the release figures use were synthesized from the present RTL |
 | Timing | Assembled from the unit netlists made with this release's border budgets, the whole top meets 320 MHz with +33 ps (`make synth`) and the lite build with +34 ps (`make synth-lite`), once the aligner's unbuffered `word_o` net of 44 loads is modeled in both units alone, by its load on the aligner and its slew on the scheduler (`doc/implementation.rst`, Border budgets). The margin is small, and the scheduler's reported slack moves by more than that from run to run. Under that slew the scheduler alone misses by 63 ps on `word_i` into its row flags, where at the top the word arrives 220 ps before the end of its budget (`make synth-unit-dsn_window_scheduler`). About 210 ps of what the units alone did not see on this path were two nets of over 200 loads inside the scheduler, which a unit alone counts as the buffer trees of layout and the assembled top times with all their pins (`doc/implementation.rst`, Results). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
-| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The routed netlists of the arrival unit, the encoder and the window memory were proved equal to the RTL they were laid out from, which was rewritten afterwards to build at the formal size. Their synthesized netlists are proved equal to the rewritten RTL, but the routed ones were not compared with it and were not made again. No gate-level simulation of a routed netlist has been run. |
+| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The arrival unit, the encoder and the window memory were rewritten after their layouts to build at the formal size. The encoder and the window memory were laid out again from their netlists of commit 632ea35, with the same figures, and their routed netlists are proved equal to the rewritten RTL (`doc/implementation.rst`, Netlists of the release RTL). The arrival unit's routed netlist is of the RTL before the rewrite and was not compared with it; only its synthesized netlist is proved equal to the present RTL. No gate-level simulation of a routed netlist has been run. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On two cores `.ci/run` took 109 minutes (commit 45b1652), under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour (48 minutes in the final run). It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
 | Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
