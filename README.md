@@ -105,7 +105,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
-| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget. The syndrome store and the scheduler are laid out at the formal size of the specification, because at the full size (about 800,000 and 510,000 cells) they are too large for the time we have for a layout (the scheduler's full-size layout was stopped after global placement, and the store's was not tried): `dsn_syndrome_store_formal` (34,837 cells, setup +370 / +672 ps, hold +17 / +10 ps) and `dsn_window_scheduler_formal` (39,418 cells, setup +143 / +288 ps, hold +18 / +7 ps), each with every net routed, no router DRC violation and its routed netlist proved equal, under the full-size border budgets, in 568 s for both | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`; `make pnr-units PNR_UNITS="dsn_syndrome_store_formal dsn_window_scheduler_formal"` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget. The syndrome store and the scheduler are laid out at the formal size of the specification, because at the full size (about 800,000 and 510,000 cells) they are too large for the time we have for a layout (the scheduler's full-size layout was stopped after global placement, and the store's was not tried): `dsn_syndrome_store_formal` (34,837 cells, setup +370 / +672 ps, hold +17 / +10 ps) and `dsn_window_scheduler_formal` (39,418 cells, setup +143 / +288 ps, hold +18 / +7 ps), each with every net routed, no router DRC violation and its routed netlist proved equal, under the full-size border budgets, in 568 s for both. The encoder and the window memory were laid out again after their formal-size rewrite, with the same figures, and their routed netlists are proved equal to this tree's RTL; the arrival unit's routed netlist is of its RTL before that rewrite | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`; `make pnr-units PNR_UNITS="dsn_syndrome_store_formal dsn_window_scheduler_formal"` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
