@@ -511,6 +511,16 @@ struct ClientOut {
   Word data;
   bool last = false;
   uint8_t user = 0;
+  // Flush in mid-period: the data at the start of the cut period and the bits
+  // that the period flips, which may hold either value. Without a cut, start
+  // equals data and free is zero.
+  Word start;
+  Word free;
+  // A payload count with free bits: the word may be missing, and tlast and
+  // the uncorrectable flag may differ as `last_free` and `user_free` say
+  bool optional = false;
+  bool last_free = false;
+  uint8_t user_free = 0;
 };
 
 struct Counters {
@@ -534,6 +544,12 @@ struct Counters {
   uint64_t vetoes_status = 0;
   uint32_t last_frame_corrected = 0;
   std::vector<uint32_t> frame_corrected;  // per departing frame
+  // Flips of periods that a flush cut, by the bit value before each flip. A
+  // design may lack any of them, so CORR_ONES lies between corrected_ones -
+  // cut_ones and corrected_ones, and likewise for zeros.
+  uint64_t cut_periods = 0;
+  uint64_t cut_ones = 0;
+  uint64_t cut_zeros = 0;
 };
 
 struct RxStatus {

@@ -1,5 +1,6 @@
 // Receive path: aligner, multiframe lock, window schedule, RS, deframer
 #include <algorithm>
+#include <bitset>
 #include <cstdio>
 #include <cstdlib>
 #include <set>
@@ -177,6 +178,10 @@ struct RxModel::Impl {
     Word data;  // descrambled
     int64_t frame;  // global frame index, -1 when not in lock
     int index;      // word of the frame
+    // Bits that a period cut by a flush flips at least once, and those it
+    // flips an odd number of times
+    Word free;
+    Word cut_flips;
     bool flushed = false;
     bool early = false;
     bool departed = false;
@@ -191,6 +196,11 @@ struct RxModel::Impl {
     bool mode_known = false;
     int count = -1;  // payload count, read at departure of word 0
     bool bad_count = false;
+    // Counts that the free bits of a cut period allow, and whether only some
+    // of them are above 238
+    std::bitset<kPayloadWords + 1> counts;
+    int count_min = -1;
+    bool bad_free = false;
     bool row_decoded[kFrameRows] = {false, false, false, false};
     bool row_uncorrectable[kFrameRows] = {false, false, false, false};
     int next_client = 0;
@@ -198,6 +208,8 @@ struct RxModel::Impl {
     uint64_t last_departure[kFrameWords];
     bool word_early[kFrameWords];
     Word data[kFrameWords];  // departed words
+    Word start[kFrameWords];
+    Word free[kFrameWords];
   };
   std::map<int64_t, FrameRec> frames;
 
@@ -238,6 +250,16 @@ struct RxModel::Impl {
   };
   std::deque<Period> periods;
 
+  // Flips of the last period run, by stored word, until a flush may cut it
+  struct LandedFlip {
+    uint64_t seq;
+    int bit;
+    bool old_value;
+  };
+  std::vector<LandedFlip> period_flips;
+  uint64_t period_flips_start = 0;
+  bool have_period_flips = false;
+
   std::deque<ClientOut> out;
 
   // Frame time accounting for FRAME_CORR and signal degrade
@@ -266,6 +288,10 @@ struct RxModel::Impl {
   // its protection, and the records stay so that their words still find them.
   void flush() {
     ++counters.flushes;
+    // A period that waits for its newest block has started, so the design may
+    // have landed flips of it. It runs now without set k, which never completes.
+    if (!periods.empty() && periods.front().start <= now) execute(periods.front(), false);
+    cut_period();
     if (frame_number >= 0) frame_base = (frame_number / kMfFrames + 2) * kMfFrames;
     for (auto& kv : blocks) {
       BlockRec& b = kv.second;
@@ -292,6 +318,31 @@ struct RxModel::Impl {
     mode_known = false;
     votes_rs = votes_sc = 0;
     chain_start_block = -1;
+  }
+
+  // Every flip of a period lands by s + T_SCHED - F_LEAD. A flush before that
+  // cuts the period, and the design keeps only the flips that have landed, in
+  // order for each bit, so the released words are held to the rule of the
+  // specification instead of bit for bit.
+  void cut_period() {
+    if (!have_period_flips) return;
+    have_period_flips = false;
+    if (now >= period_flips_start + static_cast<uint64_t>(cfg.t_sched - cfg.f_lead)) return;
+    ++counters.cut_periods;
+    for (const LandedFlip& flip : period_flips) {
+      if (flip.old_value)
+        ++counters.cut_ones;
+      else
+        ++counters.cut_zeros;
+      if (words.empty() || flip.seq < words.front().seq || flip.seq > words.back().seq)
+        throw std::runtime_error("flip of a cut period into a departed word");
+      StoredWord& w = words[flip.seq - words.front().seq];
+      w.free.set_bit(flip.bit, true);
+      w.cut_flips.flip_bit(flip.bit);
+    }
+    if (trace)
+      std::printf("cut period s=%llu at %llu: %zu flips\n", static_cast<unsigned long long>(period_flips_start),
+                  static_cast<unsigned long long>(now), period_flips.size());
   }
 
   // Aligner ------------------------------------------------------------------
@@ -646,6 +697,9 @@ struct RxModel::Impl {
     counters.vetoes_status += st.veto_status;
     if (st.budget_hit) ++counters.budget_hits;
     counters.fresh_groups += st.groups_fresh;
+    period_flips.clear();
+    period_flips_start = p.start;
+    have_period_flips = true;
     apply_flips();
   }
 
@@ -742,6 +796,7 @@ struct RxModel::Impl {
       StoredWord* w = stored(frame, n / kWordBits);
       if (!w || w->departed) throw std::runtime_error("flip into a departed word");
       w->data.flip_bit(n % kWordBits);
+      period_flips.push_back({w->seq, n % kWordBits, fl.old_value});
       if (fl.old_value)
         ++counters.corrected_ones;
       else
@@ -806,10 +861,11 @@ struct RxModel::Impl {
     fr.last_departure[w.index] = w.departure;
     fr.word_early[w.index] = w.early;
     fr.data[w.index] = w.data;
+    fr.start[w.index] = w.data;
+    fr.start[w.index] ^= w.cut_flips;
+    fr.free[w.index] = w.free;
     if (w.index == 0) {
-      const int count = w.data.byte(8);
-      fr.bad_count = count > kPayloadWords;
-      fr.count = std::min(count, kPayloadWords);
+      read_count(fr);
       ++counters.frames_out;
     }
     // Row flags of every block this word touches are final now
@@ -823,6 +879,30 @@ struct RxModel::Impl {
       ++fr.next_client;
     }
     if (w.index == kFrameWords - 1) frames.erase(w.frame);
+  }
+
+  // Payload count from the start value and any subset of its free bits
+  void read_count(FrameRec& fr) {
+    const int start = fr.start[0].byte(8);
+    const int free = fr.free[0].byte(8);
+    bool good = false;
+    bool bad = false;
+    fr.counts.reset();
+    for (int subset = free;; subset = (subset - 1) & free) {
+      const int count = start ^ subset;
+      fr.counts.set(std::min(count, kPayloadWords));
+      (count > kPayloadWords ? bad : good) = true;
+      if (subset == 0) break;
+    }
+    fr.count_min = kPayloadWords;
+    fr.count = 0;
+    for (int n = 0; n <= kPayloadWords; ++n) {
+      if (!fr.counts.test(n)) continue;
+      fr.count_min = std::min(fr.count_min, n);
+      fr.count = n;
+    }
+    fr.bad_count = bad && !good;
+    fr.bad_free = bad && good;
   }
 
   void touch_blocks(int64_t frame, int index, uint64_t departure, uint64_t arrival) {
@@ -855,12 +935,22 @@ struct RxModel::Impl {
     for (int b = 0; b < kWordBytes; ++b) {
       const int j = payload_frame_byte(m * kWordBytes + b);
       c.data.set_byte(b, fr.data[j / kWordBytes].byte(j % kWordBytes));
+      c.start.set_byte(b, fr.start[j / kWordBytes].byte(j % kWordBytes));
+      c.free.set_byte(b, fr.free[j / kWordBytes].byte(j % kWordBytes));
     }
     c.cycle = leave_cycle + cfg.d_rx;
-    c.last = m == fr.count - 1;
+    c.last = fr.counts.test(m + 1);
+    bool more = false;
+    for (int n = m + 2; n <= kPayloadWords; ++n) more |= fr.counts.test(n);
+    c.last_free = c.last && more;
+    c.optional = m >= fr.count_min;
     uint8_t user = 0;
     if (m == 0) user |= kUserFrameStart;
     if (fr.bad_count) user |= kUserUncorrectable;
+    if (fr.bad_free) {
+      user |= kUserUncorrectable;
+      c.user_free |= kUserUncorrectable;
+    }
     if (early) user |= kUserUnprotected;
     if (!fr.mode_known) {
       user |= kUserUnprotected;
