@@ -47,6 +47,13 @@ Word shift_down(const Word& w, int n) {
   return out;
 }
 
+// Bits of `seen` that differ from the start of a cut period outside the bits it flips
+int bits_outside_flips(const ClientOut& expected, const ClientOut& seen) {
+  int n = 0;
+  for (int i = 0; i < 8; ++i) n += __builtin_popcountll((expected.start.w[i] ^ seen.data.w[i]) & ~expected.free.w[i]);
+  return n;
+}
+
 }  // namespace
 
 // ---------------------------------------------------------------------------
@@ -390,11 +397,30 @@ void RxScoreboard::seen(const ClientOut& out) {
   if (out.user & dsn::kUserFrameStart) ++frames_;
 }
 
+void RxScoreboard::drop_left_out(uint64_t before) {
+  while (!expected_.empty() && expected_.front().optional && frame_ended_ && expected_.front().cycle < before) {
+    ++left_out_;
+    expected_.pop_front();
+  }
+}
+
 void RxScoreboard::compare() {
   while (!expected_.empty() && !seen_.empty()) {
+    drop_left_out(seen_.front().cycle);
+    if (expected_.empty()) break;
     const ClientOut& e = expected_.front();
     const ClientOut& s = seen_.front();
-    const bool same = e.cycle == s.cycle && e.data == s.data && e.last == s.last && e.user == s.user;
+    // A flagged word of a block that a flush released in mid-period keeps the
+    // start value of the cut period in every bit that the period does not flip.
+    // Every other word is held to the model exactly.
+    const bool ruled = e.free != Word() && (s.user & dsn::kUserUnprotected);
+    const int outside = ruled ? bits_outside_flips(e, s) : 0;
+    const bool data_same = ruled ? outside == 0 : e.data == s.data;
+    const bool last_same = e.last_free || e.last == s.last;
+    const bool user_same = ((e.user ^ s.user) & ~e.user_free) == 0;
+    const bool same = e.cycle == s.cycle && data_same && last_same && user_same;
+    if (ruled) ++ruled_;
+    frame_ended_ = s.last;
     if (dump_) {
       const std::string where = describe ? describe(e) : std::string();
       std::fprintf(dump_, "%llu %x %x%s\n", static_cast<unsigned long long>(e.cycle), e.user, s.user, where.c_str());
@@ -403,13 +429,18 @@ void RxScoreboard::compare() {
       ++matched_;
     } else {
       ++mismatched_;
-      const bool user_only = e.cycle == s.cycle && e.data == s.data && e.last == s.last;
+      const bool user_only = e.cycle == s.cycle && data_same && last_same;
       const bool first_of_kind = user_only && user_only_[{e.user, s.user}]++ == 0;
       const uint64_t index = matched_ + mismatched_ - 1;
       const std::string where = describe ? describe(e) : std::string();
       if (user_only && (reports_++ < 8 || first_of_kind)) {
         result_.fail("rx client word %llu: tuser 0x%x expected, 0x%x seen, data, cycle and tlast equal%s",
                      static_cast<unsigned long long>(index), e.user, s.user, where.c_str());
+      } else if (ruled && reports_++ < 8) {
+        result_.fail("rx client word %llu: expected cycle %llu last %d user 0x%x, seen cycle %llu last %d user 0x%x, "
+                     "%d data bits outside the flips of the cut period%s",
+                     static_cast<unsigned long long>(index), static_cast<unsigned long long>(e.cycle), e.last,
+                     e.user, static_cast<unsigned long long>(s.cycle), s.last, s.user, outside, where.c_str());
       } else if (!user_only && (reports_++ < 8 || first_of_kind)) {
         result_.fail("rx client word %llu: expected cycle %llu last %d user 0x%x, seen cycle %llu last %d user 0x%x, "
                      "%d data bits differ%s",
@@ -435,6 +466,11 @@ void RxScoreboard::compare() {
 
 void RxScoreboard::finish() {
   compare();
+  drop_left_out(UINT64_MAX);
+  if (ruled_ || left_out_) {
+    result_.note("rx client words held to the flush rule: %llu, left out by a free payload count: %llu",
+                 static_cast<unsigned long long>(ruled_), static_cast<unsigned long long>(left_out_));
+  }
   for (const auto& pair : user_only_) {
     result_.note("rx client words with user 0x%x expected and 0x%x seen, data equal: %llu", pair.first.first,
                  pair.first.second, static_cast<unsigned long long>(pair.second));
@@ -461,6 +497,7 @@ void RxScoreboard::cut(uint64_t cycle) {
     expected_.pop_back();
   }
   compare();
+  drop_left_out(cycle);
   if (!seen_.empty()) {
     result_.fail("rx client words: %zu words seen before cycle %llu that the model does not give", seen_.size(),
                  static_cast<unsigned long long>(cycle));
@@ -471,11 +508,13 @@ void RxScoreboard::cut(uint64_t cycle) {
   }
   expected_.clear();
   seen_.clear();
+  frame_ended_ = true;
 }
 
 void RxScoreboard::clear() {
   expected_.clear();
   seen_.clear();
+  frame_ended_ = true;
 }
 
 // ---------------------------------------------------------------------------

@@ -236,6 +236,9 @@ class RxScoreboard {
   void clear();
   uint64_t matched() const { return matched_; }
   uint64_t mismatched() const { return mismatched_; }
+  // Words held to the flush rule, and words that a free payload count left out
+  uint64_t ruled() const { return ruled_; }
+  uint64_t left_out() const { return left_out_; }
   uint64_t flagged(int bit) const { return flagged_[bit]; }
   uint64_t frames() const { return frames_; }
   size_t backlog() const { return expected_.size() + seen_.size(); }
@@ -248,8 +251,13 @@ class RxScoreboard {
   Result& result_;
   std::deque<ClientOut> expected_;
   std::deque<ClientOut> seen_;
+  // Drops the expected words that a free payload count lets the design leave out
+  void drop_left_out(uint64_t before);
   uint64_t matched_ = 0;
   uint64_t mismatched_ = 0;
+  uint64_t ruled_ = 0;
+  uint64_t left_out_ = 0;
+  bool frame_ended_ = true;  // the last word seen had tlast
   uint64_t flagged_[4] = {0, 0, 0, 0};
   uint64_t frames_ = 0;
   int reports_ = 0;

@@ -117,13 +117,14 @@ void check_counters(Result& r, Bench& b) {
     const char* name;
     uint32_t address;
     uint64_t expected;
+    uint64_t cut;  // flips of periods that a flush cut, which the design may lack
   } counters[] = {
-      {"CORR_ONES", DSN_REG_CORR_ONES, c.corrected_ones},
-      {"CORR_ZEROS", DSN_REG_CORR_ZEROS, c.corrected_zeros},
-      {"UNCORR_ROWS", DSN_REG_UNCORR_ROWS, c.uncorrectable_rows},
-      {"UNCORR_CW", DSN_REG_UNCORR_CW, c.uncorrectable_codewords},
-      {"EARLY_DEP", DSN_REG_EARLY_DEP, c.early_departures},
-      {"OOF_EVENTS", DSN_REG_OOF_EVENTS, c.oof_events},
+      {"CORR_ONES", DSN_REG_CORR_ONES, c.corrected_ones, c.cut_ones},
+      {"CORR_ZEROS", DSN_REG_CORR_ZEROS, c.corrected_zeros, c.cut_zeros},
+      {"UNCORR_ROWS", DSN_REG_UNCORR_ROWS, c.uncorrectable_rows, 0},
+      {"UNCORR_CW", DSN_REG_UNCORR_CW, c.uncorrectable_codewords, 0},
+      {"EARLY_DEP", DSN_REG_EARLY_DEP, c.early_departures, 0},
+      {"OOF_EVENTS", DSN_REG_OOF_EVENTS, c.oof_events, 0},
   };
   const dsn::Counters& before = b.counters_before;
   const uint64_t earlier[] = {before.corrected_ones,          before.corrected_zeros, before.uncorrectable_rows,
@@ -131,7 +132,7 @@ void check_counters(Result& r, Bench& b) {
   int index = 0;
   for (const auto& counter : counters) {
     const uint32_t seen = b.read(counter.address);
-    const uint64_t expected = std::min<uint64_t>(counter.expected, 0xFFFFFFFFu);
+    const uint64_t expected = std::min<uint64_t>(counter.expected - counter.cut, 0xFFFFFFFFu);
     // Across a receive reset the count of the period it cut is not defined, so the
     // counter lies between the new model's count and that plus the old model's
     const uint64_t high = std::min<uint64_t>(counter.expected + earlier[index++], 0xFFFFFFFFu);
