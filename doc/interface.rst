@@ -672,6 +672,22 @@ bytes departs unprotected. The cases below show the rule at the default *L*.
   that departed before the flush keep the flags they had. A loss of lock in
   the middle of a decode therefore leaves no word unflagged that had less
   than its full decoding.
+
+  A flush that comes before *s* + T_SCHED - F_LEAD cuts the period that
+  started at *s* short. The flips of that period that have landed stay and
+  the rest are dropped. The data of the words of every block that the flush
+  releases is then free within one rule, stated against the state that this
+  description gives at the start of the cut period. A bit that the period
+  does not flip keeps its start value, and a bit that it flips at least once
+  may hold either value, so a bit that is flipped and flipped back within
+  the period may be seen inverted. The payload count of a frame in such a
+  block is free under the same rule, and the frame can deliver more or fewer
+  client words, with ``tlast`` and the bad-count flag to match. The next
+  frame starts as usual. The flip queues keep the order of the flips to one
+  bit, so ``CORR_ONES`` and ``CORR_ZEROS`` lie between the counts without the
+  flips of the cut period and with them. A flush that comes while the period
+  still waits for the newest block cuts a period in which set *k* is not
+  live, because *B*\ :sub:`k` then never completes.
 * Mode lock. The frames that arrive while the mode is unknown are flagged
   whole (see `Modes`_).
 * Line stop. T_STOP cycles after the last frame-aligned word arrived, the
