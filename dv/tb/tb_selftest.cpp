@@ -169,6 +169,57 @@ void expect(bool ok, const char* what) {
   (ok ? g_passed : g_failed)++;
 }
 
+// Flush rule on hand-made words: a frame of four words whose count may be 2, 3 or 4,
+// with a bit flipped once and one flipped and back by the cut period, then a frame
+// of two words held exactly
+std::vector<ClientOut> cut_frames() {
+  std::vector<ClientOut> words;
+  for (int m = 0; m < 6; ++m) {
+    ClientOut w;
+    w.cycle = 100 + m;
+    w.data.w[0] = 0x1000 + m;
+    w.start = w.data;
+    w.user = m == 0 || m == 4 ? dsn::kUserFrameStart : 0;
+    if (m < 4) {
+      w.user |= dsn::kUserUnprotected;
+      w.free.w[1] = 0x3;
+      w.start.w[1] = 0x1;
+      w.optional = m >= 2;
+      w.last = m >= 1;
+      w.last_free = m == 1 || m == 2;
+    } else {
+      w.last = m == 5;
+    }
+    words.push_back(w);
+  }
+  return words;
+}
+
+// Runs the scoreboard over the hand-made frames as seen after `change`
+Counts flush_rule_case(const char* name, const std::function<void(std::vector<ClientOut>&)>& change,
+                       uint64_t* ruled = nullptr, uint64_t* left_out = nullptr) {
+  Result result(name);
+  RxScoreboard rx(result);
+  const std::vector<ClientOut> expected = cut_frames();
+  std::vector<ClientOut> seen = expected;
+  // The design as seen keeps the start values and delivers all four words
+  for (ClientOut& w : seen) {
+    w.data = w.start;
+    w.last = w.last && !w.last_free;
+  }
+  change(seen);
+  for (const ClientOut& w : expected) rx.expect(w);
+  for (const ClientOut& w : seen) rx.seen(w);
+  rx.finish();
+  if (ruled) *ruled = rx.ruled();
+  if (left_out) *left_out = rx.left_out();
+  Counts c;
+  c.rx_matched = rx.matched();
+  c.rx_mismatched = rx.mismatched();
+  c.failures = result.failures();
+  return c;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -191,6 +242,32 @@ int main(int argc, char** argv) {
     const Counts c = run("ber_1e-4_gapped", dut, 1e-4, Pattern::periodic(2, 3), cycles, 0.9);
     expect(c.failures == 0 && c.rx_matched > 10 * 238 && c.latency_checked > 10 * 238 && c.payload_errors == 0,
            "BER 1e-4 with gaps passes, no payload error");
+  }
+  if (want("flush_rule")) {
+    uint64_t ruled = 0;
+    uint64_t left_out = 0;
+    // Both free bits inverted, and the design stops the frame after word 1
+    Counts c = flush_rule_case("flush_rule", [](std::vector<ClientOut>& seen) {
+      for (ClientOut& w : seen) w.data.w[1] ^= w.free.w[1];
+      seen[1].last = true;
+      seen.erase(seen.begin() + 2, seen.begin() + 4);
+    }, &ruled, &left_out);
+    expect(c.failures == 0 && c.rx_matched == 4 && ruled == 2 && left_out == 2,
+           "flush rule: free bits either way and a shorter free count pass");
+    c = flush_rule_case("flush_rule_outside", [](std::vector<ClientOut>& seen) { seen[1].data.w[1] ^= 0x4; });
+    expect(c.failures >= 1, "flush rule: a bit outside the flips of the cut period is caught");
+    c = flush_rule_case("flush_rule_unflagged", [](std::vector<ClientOut>& seen) {
+      seen[1].user &= static_cast<uint8_t>(~dsn::kUserUnprotected);
+    });
+    expect(c.failures >= 1, "flush rule: a word of the cut period without the unprotected flag is caught");
+    c = flush_rule_case("flush_rule_lost", [](std::vector<ClientOut>& seen) { seen.erase(seen.begin() + 5); });
+    expect(c.failures >= 1, "flush rule: a word lost after the next frame start is caught");
+    c = flush_rule_case("flush_rule_no_tlast", [](std::vector<ClientOut>& seen) {
+      seen.erase(seen.begin() + 2, seen.begin() + 4);
+    });
+    expect(c.failures >= 1, "flush rule: a shorter frame without tlast is caught");
+    c = flush_rule_case("flush_rule_hole", [](std::vector<ClientOut>& seen) { seen.erase(seen.begin() + 2); });
+    expect(c.failures >= 1, "flush rule: an optional word missing inside the frame is caught");
   }
   if (want("planted_tx_bit")) {
     StandIn dut;
