@@ -420,6 +420,7 @@ void RxScoreboard::compare() {
     const bool user_same = ((e.user ^ s.user) & ~e.user_free) == 0;
     const bool same = e.cycle == s.cycle && data_same && last_same && user_same;
     if (ruled) ++ruled_;
+    if (outside) ++ruled_failed_;
     frame_ended_ = s.last;
     if (dump_) {
       const std::string where = describe ? describe(e) : std::string();
@@ -468,8 +469,10 @@ void RxScoreboard::finish() {
   compare();
   drop_left_out(UINT64_MAX);
   if (ruled_ || left_out_) {
-    result_.note("rx client words held to the flush rule: %llu, left out by a free payload count: %llu",
-                 static_cast<unsigned long long>(ruled_), static_cast<unsigned long long>(left_out_));
+    result_.note("rx client words held to the flush rule: %llu, %llu of them outside it, left out by a free payload "
+                 "count: %llu",
+                 static_cast<unsigned long long>(ruled_), static_cast<unsigned long long>(ruled_failed_),
+                 static_cast<unsigned long long>(left_out_));
   }
   for (const auto& pair : user_only_) {
     result_.note("rx client words with user 0x%x expected and 0x%x seen, data equal: %llu", pair.first.first,

@@ -238,6 +238,7 @@ class RxScoreboard {
   uint64_t mismatched() const { return mismatched_; }
   // Words held to the flush rule, and words that a free payload count left out
   uint64_t ruled() const { return ruled_; }
+  uint64_t ruled_failed() const { return ruled_failed_; }
   uint64_t left_out() const { return left_out_; }
   uint64_t flagged(int bit) const { return flagged_[bit]; }
   uint64_t frames() const { return frames_; }
@@ -256,6 +257,7 @@ class RxScoreboard {
   uint64_t matched_ = 0;
   uint64_t mismatched_ = 0;
   uint64_t ruled_ = 0;
+  uint64_t ruled_failed_ = 0;
   uint64_t left_out_ = 0;
   bool frame_ended_ = true;  // the last word seen had tlast
   uint64_t flagged_[4] = {0, 0, 0, 0};
