@@ -1150,7 +1150,7 @@ void test_burst_1000_parity(Result& r, const RunOptions& o) {
 
 // mf_jump as run with --seed 23. The far-end restart flushes the window 282 cycles into
 // the period that starts with block 12, and the lite build lands 10 of its 228 flips
-// fewer than the model.
+// fewer than the model, which the flush rule allows.
 void test_mf_jump_seed23(Result& r, const RunOptions& o) {
   RunOptions local = o;
   local.seed = 23;
@@ -1160,7 +1160,7 @@ void test_mf_jump_seed23(Result& r, const RunOptions& o) {
 
 // reset_tx_traffic as run with --seed 41. The far-end reset flushes the window 116 cycles
 // into the period that starts with block 9, and the full build lands 15 of its 72 flips
-// fewer than the model.
+// fewer than the model, which the flush rule allows.
 void test_reset_tx_traffic_seed41(Result& r, const RunOptions& o) {
   RunOptions local = o;
   local.seed = 41;
@@ -1208,7 +1208,7 @@ const std::vector<TestCase>& base_test_cases() {
       {"burst_1000_parity", test_burst_1000_parity, Set::kCi},
       {"long_operating_point", test_long_operating_point, Set::kLong},
       {"mf_jump_seed23", test_mf_jump_seed23, Set::kLong},
-      {"reset_tx_traffic_seed41", test_reset_tx_traffic_seed41, Set::kLong},
+      {"reset_tx_traffic_seed41", test_reset_tx_traffic_seed41, Set::kCi},
   };
   return cases;
 }
