@@ -166,8 +166,8 @@ test-top-long: $(TB_BIN) $(TB_LITE_BIN)
 # builds. Each build and seed is one run with its own log, and JOBS of them run at once
 # (the slots of make -jN in a job pool). The mode switches need the RS codec, so they run
 # on the full build alone.
-# Seeds 23 and 41 were also run. Their failures, all on a flush in mid-period, run in the
-# long set as tests of their own (known_issues.txt).
+# Seeds 23 and 41 were also run. Three of those runs flush the window in mid-period, and
+# they run as tests of their own, two in the long set and one in the CI set.
 TB_SOAK_SEEDS    ?= 11 37 59
 TB_SOAK_TESTS    ?= loop_ber4.5e-3_full lof_half_decoded_window loop_ber4.5e-3_gapped line_stop_short \
 	line_stop_at_t_stop line_stop_below_t_stop line_stop_after_freeze fas_errors_operating_point burst_1000 \
@@ -196,3 +196,8 @@ test-top-soak: $(TB_BIN) $(TB_LITE_BIN)
 	@status=0; for run in $(TB_SOAK_RUNS); do \
 	  [ "$$(cat $(TB_SOAK_DIR)/$$run.status 2>/dev/null)" = 0 ] || { echo "$$run failed, see $(TB_SOAK_DIR)/$$run.log"; status=1; }; \
 	done; exit $$status
+
+# Deliberate checker faults for the flush rule, each run on a copy of the tree. Outside CI.
+.PHONY: tb-flush-faults
+tb-flush-faults:
+	@$(PYTHON) dv/scripts/flush_faults.py --jobs $(JOBS)
