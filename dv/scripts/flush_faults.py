@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 # These are deliberate test bugs. Each one changes how the testbench observes the
 # receive client stream, on a copy of the tree, and the seed test must then fail.
@@ -54,6 +55,35 @@ def copy_tree(source, target):
         shutil.copy2(os.path.join(source, name), os.path.join(target, name))
 
 
+def copy_build(source, target, folder):
+    """Takes the source tree's build of the bench, if its verilated model is of the
+    tree's RTL, so that a fault rebuilds only what changed. Paths in the generated
+    makefiles and dependency files are moved to the copy, and every file keeps its time,
+    so make rebuilds whatever is stale as it would in the tree."""
+    built = os.path.join(source, folder)
+    generated = os.path.join(built, "Vdsn_fec.mk")
+    if not os.path.exists(os.path.join(built, "Vdsn_fec")):
+        return False
+    rtl = [os.path.join(source, "rtl", name) for name in os.listdir(os.path.join(source, "rtl"))]
+    if any(os.path.getmtime(path) > os.path.getmtime(generated) for path in rtl):
+        return False
+    copied = os.path.join(target, folder)
+    shutil.copytree(built, copied, symlinks=True)
+    for root, _, names in os.walk(copied):
+        for name in names:
+            path = os.path.join(root, name)
+            if not name.endswith((".mk", ".d", ".dat")):
+                continue
+            stat = os.stat(path)
+            text = open(path, errors="surrogateescape").read()
+            open(path, "w", errors="surrogateescape").write(text.replace(source, target))
+            os.utime(path, (stat.st_atime, stat.st_mtime))
+    # Makefile changes since the build do not verilate the same RTL again
+    now = time.time()
+    os.utime(os.path.join(copied, "Vdsn_fec.mk"), (now, now))
+    return True
+
+
 def apply(target, fault):
     path = os.path.join(target, "dv/tb/tb_bench.cpp")
     text = open(path).read()
@@ -64,8 +94,8 @@ def apply(target, fault):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--test", default="lof_half_decoded_window_seed41")
-    parser.add_argument("--build", choices=["full", "lite"], default="lite")
+    parser.add_argument("--test", default="reset_tx_traffic_seed41")
+    parser.add_argument("--build", choices=["full", "lite"], default="full")
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("faults", nargs="*", help="fault names, all when none")
@@ -79,6 +109,10 @@ def main():
     # fault rebuilds the testbench alone
     target = tempfile.mkdtemp(prefix="flush_faults_")
     copy_tree(source, target)
+    folder = os.path.dirname(binary)
+    if copy_build(source, target, folder):
+        print(f"copy of the tree in {target}, with the bench build of {folder}", flush=True)
+        time.sleep(1)
     bench = os.path.join(target, "dv/tb/tb_bench.cpp")
     original = open(bench).read()
     caught = 0

@@ -421,6 +421,7 @@ void RxScoreboard::compare() {
     const bool same = e.cycle == s.cycle && data_same && last_same && user_same;
     if (ruled) ++ruled_;
     if (outside) ++ruled_failed_;
+    if (ruled && !outside && e.data != s.data) ++ruled_changed_;
     frame_ended_ = s.last;
     if (dump_) {
       const std::string where = describe ? describe(e) : std::string();
@@ -469,10 +470,10 @@ void RxScoreboard::finish() {
   compare();
   drop_left_out(UINT64_MAX);
   if (ruled_ || left_out_) {
-    result_.note("rx client words held to the flush rule: %llu, %llu of them outside it, left out by a free payload "
-                 "count: %llu",
+    result_.note("rx client words held to the flush rule: %llu, %llu of them outside it, %llu within it and unlike "
+                 "the model's data; left out by a free payload count: %llu",
                  static_cast<unsigned long long>(ruled_), static_cast<unsigned long long>(ruled_failed_),
-                 static_cast<unsigned long long>(left_out_));
+                 static_cast<unsigned long long>(ruled_changed_), static_cast<unsigned long long>(left_out_));
   }
   for (const auto& pair : user_only_) {
     result_.note("rx client words with user 0x%x expected and 0x%x seen, data equal: %llu", pair.first.first,

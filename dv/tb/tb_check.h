@@ -258,6 +258,7 @@ class RxScoreboard {
   uint64_t mismatched_ = 0;
   uint64_t ruled_ = 0;
   uint64_t ruled_failed_ = 0;
+  uint64_t ruled_changed_ = 0;  // within the rule but not equal to the model's data
   uint64_t left_out_ = 0;
   bool frame_ended_ = true;  // the last word seen had tlast
   uint64_t flagged_[4] = {0, 0, 0, 0};
