@@ -121,6 +121,18 @@ committed test shows the case today. Test names are those of
      - Issue stops at T_ISSUE = 432, which leaves 64 cycles for the pipeline
        and the flip queues before T_SCHED.
      - Core bench case "directed overrun" (``make test-core``), which checks that every flip lands by T_SCHED
+   * - 20
+     - The flush rule allowed only the received bit or the bit after the
+       cut period's flip. A bit corrected in an earlier period, a bit
+       flipped and flipped back within the period, and a payload count
+       changed by a dropped flip all fail it on a correct design.
+     - high
+     - The rule is stated against the state at the start of the cut period.
+       A bit that the period does not flip keeps its start value, and a bit
+       that it flips at least once may hold either value. The payload count
+       of such a frame is free, and the testbench takes up the client stream
+       again at the next frame start.
+     - ``mf_jump_seed23`` and ``lof_half_decoded_window_seed41`` in ``make test-top-long``, ``reset_tx_traffic_seed41`` in ``make test``, the flush-rule cases of ``make tb-selftest``, and the deliberate checker faults of ``make tb-flush-faults``, which must each make ``reset_tx_traffic_seed41`` fail
 
 Not adopted: growing the window by a block. Six blocks need about 3,049
 words of departure lag, which is past both the latency budget and the

@@ -129,8 +129,9 @@ def main():
             continue
         run = subprocess.run([os.path.join(target, binary), "--seed", "1", "+verilator+rand+reset+2",
                               "+verilator+seed+1", args.test], capture_output=True, text=True)
-        lines = [line for line in run.stdout.splitlines() if "FAIL" in line or "flush rule" in line]
-        print("\n".join(lines[:6]))
+        failures = [line for line in run.stdout.splitlines() if line.startswith("  FAIL")]
+        notes = [line for line in run.stdout.splitlines() if "flush rule" in line]
+        print("\n".join(failures[:3] + notes))
         failed = run.returncode != 0 and re.search(r"^FAIL " + re.escape(args.test), run.stdout, re.M)
         if failed and re.search(fault["expect"], run.stdout):
             caught += 1
