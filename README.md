@@ -129,5 +129,5 @@ runner fails on any other failure and on a listed test that passes.
 | Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
-| Flush in mid-period | When a flush cuts a decode period short, the design applies fewer of that period's flips than the model, which applies them all at the period start. Two seeds outside CI show it in three tests, each kept as a test of its own in `make test-top-long`: `mf_jump` with seed 23 on the lite build (`mf_jump_seed23`, flush 282 cycles into the period, 10 of 228 flips missing, 9 client words differ), `lof_half_decoded_window` with seed 41 on both builds (`lof_half_decoded_window_seed41`, flush 38 cycles in, all 146 flips missing, 46 words differ) and `reset_tx_traffic` with seed 41 on the full build (`reset_tx_traffic_seed41`, flush 116 cycles in, 15 of 72 flips missing, 11 words differ). `CORR_ONES` and `CORR_ZEROS` then read below the model by the missing flips. Every word that differs is flagged unprotected by both, so no wrong word leaves unflagged. The specification does not say which flips of a period that a flush cuts short must land, so it is open which side is to change. |
+| Flush in mid-period | Settled in the specification. When a flush cuts a decode period short, the design lands only part of that period's flips, while the model applies them all at the period start. The flips that have landed now stay and the rest are dropped. The words of the blocks that the flush releases are flagged unprotected, and each of their bits keeps its value at the start of the cut period unless the period flips it, in which case it may hold either value. The payload count of such a frame is free under the same rule, and `CORR_ONES` and `CORR_ZEROS` lie between the counts without and with the period's flips. The model gives the start state, the flipped bits and both counter bounds, and the testbench holds those words to the rule and every other word to the model exactly. `mf_jump_seed23`, `lof_half_decoded_window_seed41` and `reset_tx_traffic_seed41` now pass on both builds (`make test-top-long`, and `reset_tx_traffic_seed41` also in `make test`). On the lite build 71 words of `mf_jump_seed23` and 80 of `lof_half_decoded_window_seed41` are held to the rule, and 9 and 46 of them differ from the model's data within it, the words that failed before. `make tb-flush-faults` applies three deliberate checker faults to a copy of the tree (a bit outside the rule, a lost unprotected flag, a word lost after the stream is taken up again) and requires `reset_tx_traffic_seed41` to fail on each. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
