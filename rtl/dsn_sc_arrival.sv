@@ -353,12 +353,30 @@ module dsn_sc_arrival
   assign complete_o.valid = complete_valid_q;
   assign complete_o.block = complete_block_q;
 
-  // Column half of the next set, read from the finished accumulator
+  // Column half of the next set, read from the finished accumulator a cycle after the
+  // completion. The scheduler maps the load from the completion, which it registers, so the
+  // states follow a cycle later. The accumulator holds them until its next block starts.
+  logic                   load_valid_q;
+  logic [BLOCK_TAG_W-1:0] load_block_q;
+  logic                   load_buffer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q  <= 1'b0;
+      load_block_q  <= '0;
+      load_buffer_q <= 1'b0;
+    end else begin
+      load_valid_q  <= complete_valid_q;
+      load_block_q  <= complete_block_q;
+      load_buffer_q <= complete_buffer_q;
+    end
+  end
+
   always_comb begin
-    col_load_o.valid = complete_valid_q;
-    col_load_o.block = complete_block_q;
+    col_load_o.valid = load_valid_q;
+    col_load_o.block = load_block_q;
     for (int unsigned c = 0; c < BLOCK; c++) begin
-      col_load_o.state[c] = {1'b0, column_q[complete_buffer_q][c]};
+      col_load_o.state[c] = {1'b0, column_q[load_buffer_q][c]};
     end
   end
 
@@ -413,7 +431,7 @@ module dsn_sc_arrival
       complete_o.valid && seen_q |-> complete_o.block != seen_block_q);
 
   a_load_with_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) col_load_o.valid == complete_o.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) col_load_o.valid == $past(complete_o.valid));
 
   // Fixed latency: every output traces back to a counted word LATENCY cycles before
   logic [LATENCY-1:0] settled_q;

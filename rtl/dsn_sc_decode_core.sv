@@ -126,6 +126,16 @@ module dsn_sc_decode_core #(
       .queues_empty_o(queues_empty)
   );
 
+  // The scheduler reads only the valid bit and tag of a column load, and takes them from the
+  // block completion, which comes a cycle ahead of the states
+  col_load_t col_event;
+
+  always_comb begin
+    col_event       = col_load_i;
+    col_event.valid = complete_i.valid;
+    col_event.block = complete_i.block;
+  end
+
   req_t  [LANES-1:0] dec_req;
   resp_t [LANES-1:0] dec_resp;
   logic              dec_enable;
@@ -146,7 +156,7 @@ module dsn_sc_decode_core #(
       .rst_n(rst_n),
       .word_i(word_i),
       .complete_i(complete_q),
-      .col_load_i(col_load_i),
+      .col_load_i(col_event),
       .latency_i(latency_i),
       .passes_i(passes_i),
       .veto_passes_i(veto_passes_i),

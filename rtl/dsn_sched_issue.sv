@@ -354,7 +354,8 @@ module dsn_sched_issue #(
 
   assign abort = flush_i || (period_start_i && state_q != SEQ_IDLE);
 
-  // Issue stops past s + T_ISSUE. The compare is made a cycle ahead on the next cycle's count,
+  // Issue stops past s + T_ISSUE, which is T_ISSUE - WORD_DELAY cycles after the period start
+  // as the scheduler sees it. The compare is made a cycle ahead on the next cycle's count,
   // so that the subtraction stays off the path from the issue decision to the budget.
   logic   past_issue_q;
   cycle_t next_delay;
@@ -365,7 +366,7 @@ module dsn_sched_issue #(
     if (!rst_n) begin
       past_issue_q <= 1'b0;
     end else begin
-      past_issue_q <= next_delay > cycle_t'(T_ISSUE);
+      past_issue_q <= next_delay > cycle_t'(T_ISSUE - WORD_DELAY);
     end
   end
 
@@ -605,7 +606,7 @@ module dsn_sched_issue #(
 
   issue_in_time_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_now |-> period_delay <= cycle_t'(T_ISSUE));
+      issue_now |-> period_delay <= cycle_t'(T_ISSUE - WORD_DELAY));
 
   issue_live_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue_now |-> set_live && age != 3'd0);

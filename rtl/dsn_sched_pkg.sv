@@ -18,6 +18,10 @@ package dsn_sched_pkg;
   // Store flags settle one cycle after the last write
   localparam int unsigned SETTLE = 1;
 
+  // The scheduler registers the aligner's word on the way in, so its period times run this
+  // many cycles behind the line. Issue stops as much earlier to keep s + T_ISSUE.
+  localparam int unsigned WORD_DELAY = 1;
+
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BLOCK_TAG_W-1:0] tag_t;
 

@@ -31,9 +31,12 @@ module dsn_window_scheduler #(
 ) (
     input logic clk,
     input logic rst_n,
+    // Only the framing fields of the word and the tag of the column load are read here.
+    // verilator lint_off UNUSEDSIGNAL
     input rx_word_t word_i,
     input blk_event_t complete_i,
     input col_load_t col_load_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [LATENCY_W-1:0] latency_i,
     input logic [3:0] passes_i,
     input logic [3:0] veto_passes_i,
@@ -135,17 +138,35 @@ module dsn_window_scheduler #(
   logic                                        flag_stopped;
   logic                                        flag_revoke;
 
+  // Input registers. The period logic takes the framing fields of the word and the tag of a
+  // column load a cycle late, so every period and block time here runs one cycle behind the
+  // aligner and the arrival unit. The data and the column states are not taken.
+  rx_word_t                                    word_q;
+  blk_event_t                                  col_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q      <= '0;
+      col_event_q <= '0;
+    end else begin
+      word_q            <= word_i;
+      word_q.data       <= '0;
+      col_event_q.valid <= col_load_i.valid;
+      col_event_q.block <= col_load_i.block;
+    end
+  end
+
   dsn_sched_period #(
       .CFG(CFG),
       .rx_word_t(rx_word_t),
-      .col_load_t(col_load_t),
+      .col_load_t(blk_event_t),
       .blk_event_t(blk_event_t)
   ) u_period (
       .clk(clk),
       .rst_n(rst_n),
-      .word_i(word_i),
+      .word_i(word_q),
       .complete_i(complete_i),
-      .col_load_i(col_load_i),
+      .col_load_i(col_event_q),
       .latency_i(latency_i),
       .cycle_o(cycle),
       .period_start_o(period_start),
@@ -253,16 +274,18 @@ module dsn_window_scheduler #(
     end
   end
 
-  // Context beside the decoders
-  issue_ctx_t [BCH_LATENCY-1:0]                         ctx_pipe_q;
-  logic       [BCH_LATENCY-1:0][LANES-1:0][STATE_W-1:0] state_pipe_q;
+  // Context beside the decoders, one stage longer than they are for the response register
+  localparam int unsigned RESULT_DELAY = BCH_LATENCY + 1;
+
+  issue_ctx_t [RESULT_DELAY-1:0]                         ctx_pipe_q;
+  logic       [RESULT_DELAY-1:0][LANES-1:0][STATE_W-1:0] state_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_pipe_q <= '0;
     end else begin
       ctx_pipe_q[0] <= issue;
-      for (int unsigned stage = 1; stage < BCH_LATENCY; stage++) begin
+      for (int unsigned stage = 1; stage < RESULT_DELAY; stage++) begin
         ctx_pipe_q[stage] <= ctx_pipe_q[stage-1];
       end
     end
@@ -270,8 +293,19 @@ module dsn_window_scheduler #(
 
   always_ff @(posedge clk) begin
     state_pipe_q[0] <= read_state_i;
-    for (int unsigned stage = 1; stage < BCH_LATENCY; stage++) begin
+    for (int unsigned stage = 1; stage < RESULT_DELAY; stage++) begin
       state_pipe_q[stage] <= state_pipe_q[stage-1];
+    end
+  end
+
+  // Responses are registered on the way in, ahead of the vetoes and the router's pick
+  resp_t [LANES-1:0] resp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_q <= '0;
+    end else begin
+      resp_q <= resp_i;
     end
   end
 
@@ -300,9 +334,9 @@ module dsn_window_scheduler #(
   ) u_veto (
       .clk(clk),
       .rst_n(rst_n),
-      .resp_i(resp_i),
-      .ctx_i(ctx_pipe_q[BCH_LATENCY-1]),
-      .state_i(state_pipe_q[BCH_LATENCY-1]),
+      .resp_i(resp_q),
+      .ctx_i(ctx_pipe_q[RESULT_DELAY-1]),
+      .state_i(state_pipe_q[RESULT_DELAY-1]),
       .capture_i(capture),
       .comp_nonzero_i(comp_nonzero_i),
       .own_o(own_o),
@@ -320,8 +354,8 @@ module dsn_window_scheduler #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      offered[lane] = (resp_i[lane].status == DEC_CORRECTED)
-          ? resp_i[lane].flip_valid[FLIPS_PER_COMP-1:0] : '0;
+      offered[lane] = (resp_q[lane].status == DEC_CORRECTED)
+          ? resp_q[lane].flip_valid[FLIPS_PER_COMP-1:0] : '0;
     end
   end
 
@@ -404,21 +438,24 @@ module dsn_window_scheduler #(
     end
   end
 
-  // Every flip of a period has landed by s + T_SCHED, also in an overrun. Crossing updates into
+  // Every flip of a period has landed by s + T_SCHED, also in an overrun. The period logic
+  // sees s WORD_DELAY cycles late. Crossing updates into
   // a set that is not frozen may still be queued then, so they are checked only after a
   // sequence that ended in time.
   flips_landed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      assert_started_q && assert_since_start == cycle_t'(T_SCHED) |-> flips_idle_i && addr_empty);
+      assert_started_q && assert_since_start == cycle_t'(T_SCHED - WORD_DELAY)
+      |-> flips_idle_i && addr_empty);
 
   updates_landed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED)
+      assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED - WORD_DELAY)
       |-> route_empty && queues_empty_i);
 
   no_flip_late_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      assert_started_q && flip_valid_o |-> assert_since_start < cycle_t'(T_SCHED) || !seq_idle);
+      assert_started_q && flip_valid_o
+      |-> assert_since_start < cycle_t'(T_SCHED - WORD_DELAY) || !seq_idle);
 
   decoders_clocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) (|resp_i[0].valid) |-> dec_enable_o);

@@ -332,6 +332,7 @@ class CoreBench {
   bool lock_pending_ = true;  // no word in lock since the reset
   std::set<std::pair<int64_t, int>> open_rows_;  // rows whose column 0 came since the last flush
   uint64_t gap_until_ = 0;
+  int64_t load_block_ = -1;  // column load due in this cycle, a cycle after its completion
   uint64_t flush_cycle_ = UINT64_MAX;
   uint64_t reset_cycle_ = UINT64_MAX;
   uint64_t resume_cycle_ = 0;
@@ -507,6 +508,14 @@ void CoreBench::drive_arrival() {
   auto& col = dut_->col_load_i;
   put_bits(col, 16323, 1, 0);
   dut_->complete_i = 0;
+  if (load_block_ >= 0) {
+    const int64_t blk = load_block_;
+    const BitMatrix& m = block(blk).received;
+    for (int c = 0; c < kN; ++c) put_bits(col, 32 * c, 32, column_state(m, c));
+    put_bits(col, 16320, 3, static_cast<uint64_t>(blk & 127) & 7);
+    put_bits(col, 16323, 1, 1);
+    load_block_ = -1;
+  }
   auto it = events_.find(cycle_);
   if (it == events_.end()) return;
   const Event& ev = it->second;
@@ -524,10 +533,7 @@ void CoreBench::drive_arrival() {
     const int64_t blk = ev.complete;
     auto next = blocks_.find(blk + 1);
     if (next == blocks_.end() || !next->second.started) ++result_.early_loads;
-    const BitMatrix& m = block(blk).received;
-    for (int c = 0; c < kN; ++c) put_bits(col, 32 * c, 32, column_state(m, c));
-    put_bits(col, 16320, 3, static_cast<uint64_t>(blk & 127) & 7);
-    put_bits(col, 16323, 1, 1);
+    load_block_ = blk;
     dut_->complete_i = static_cast<uint8_t>(0x8 | ((blk & 127) & 7));
   }
   events_.erase(it);
@@ -900,6 +906,7 @@ CaseResult CoreBench::run() {
     drive_word();
     note_line();
     if (!in_reset) drive_arrival();
+    else load_block_ = -1;
     dut_->flip_ready_i = !in_reset && rng_.uniform() < cfg_.ready_rate;
     if (hold_known_ && cycle_ >= hold_start_ + cfg_.hold_from && cycle_ <= hold_start_ + cfg_.hold_to)
       dut_->flip_ready_i = 0;
