@@ -126,10 +126,10 @@ module dsn_syndrome_store #(
   // Input register of the crossing updates. They are merged and queued a cycle after they
   // come in, so the queues keep room for one more cycle of full input behind the ready, and
   // an update held here keeps its slot busy.
-  logic [LANES-1:0][UPD_PORTS-1:0] upd_valid_q;
-  upd_t [LANES-1:0][UPD_PORTS-1:0] upd_q;
-  upd_t [LANES-1:0][UPD_PORTS-1:0] upd_in;
-  slot_t                           arriving_slot_q;
+  logic  [LANES-1:0][UPD_PORTS-1:0] upd_valid_q;
+  upd_t  [LANES-1:0][UPD_PORTS-1:0] upd_q;
+  upd_t  [LANES-1:0][UPD_PORTS-1:0] upd_in;
+  slot_t                            arriving_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

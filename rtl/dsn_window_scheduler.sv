@@ -110,6 +110,24 @@ module dsn_window_scheduler #(
     logic [DEC_TAG_W-1:0] dec_tag;
   } issue_ctx_t;
 
+  // Input registers. The period logic takes the framing fields of the word and the tag of a
+  // column load a cycle late, so every period and block time here runs one cycle behind the
+  // aligner and the arrival unit. The data and the column states are not taken.
+  rx_word_t   word_q;
+  blk_event_t col_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q      <= '0;
+      col_event_q <= '0;
+    end else begin
+      word_q            <= word_i;
+      word_q.data       <= '0;
+      col_event_q.valid <= col_load_i.valid;
+      col_event_q.block <= col_load_i.block;
+    end
+  end
+
   // Periods and blocks
   cycle_t                                      cycle;
   logic                                        period_start;
@@ -137,24 +155,6 @@ module dsn_window_scheduler #(
   logic                                        flag_chain;
   logic                                        flag_stopped;
   logic                                        flag_revoke;
-
-  // Input registers. The period logic takes the framing fields of the word and the tag of a
-  // column load a cycle late, so every period and block time here runs one cycle behind the
-  // aligner and the arrival unit. The data and the column states are not taken.
-  rx_word_t                                    word_q;
-  blk_event_t                                  col_event_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_q      <= '0;
-      col_event_q <= '0;
-    end else begin
-      word_q            <= word_i;
-      word_q.data       <= '0;
-      col_event_q.valid <= col_load_i.valid;
-      col_event_q.block <= col_load_i.block;
-    end
-  end
 
   dsn_sched_period #(
       .CFG(CFG),
