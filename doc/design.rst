@@ -187,7 +187,9 @@ and updates to the same entry are XOR-merged on the way.
 Arrival row syndromes are mapped to their slots as they come in and land in
 the store one cycle later. The decode core passes the block completion to
 the scheduler one cycle late as well, so a set is never issued before its
-last row is in. Inside a lane, the updates of one cycle that hit the same
+last row is in. The column half of the next set reaches the store one cycle
+after the completion, because the scheduler maps it to a slot from the
+completion, which it registers on the way in (see Unit borders). Inside a lane, the updates of one cycle that hit the same
 entry are merged first, so that every entry takes at most one of them and an
 OR replaces the XOR of each source. Each set of a lane has its own clock
 gate, opened only in a cycle that writes the set, and each queue gates the
@@ -236,18 +238,78 @@ point (the last issue of a busy period comes within a few cycles of
 T_ISSUE).
 
 The router samples each lane's ready a cycle before the pick, so an update
-can reach the store two cycles after the ready it was sent on. The store
+can reach the store two cycles after the ready it was sent on, and the store
+holds it one more cycle in its input register before the merge. The store
 therefore drives ``lane_ready_o`` straight from a register, and when it is
-high in cycle t the lane takes four updates in each of the cycles t, t + 1
-and t + 2. A queue of depth D is ready only up to a level of D − 9, because
-it grows by at most three entries a cycle (four in, one out). Every queue
-asserts that it never drops an update, and no combinational path runs from
-the store through the router and back.
+high in cycle t the lane's queues take four updates in each of the cycles
+t + 1, t + 2 and t + 3. A queue of depth D is ready only up to a level of
+D − 12, because it grows by at most three entries a cycle (four in, one
+out). An update in the input register keeps its slot busy, so a set is
+never issued past it. Every queue asserts that it never drops an update,
+and no combinational path runs from the store through the router and back.
 
 The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots
 from constant tables after moving the polynomial to a normal form, so there
 is no Chien sweep.
+
+Unit borders
+------------
+
+The aligner, the arrival unit, the scheduler, the store, the component
+decoders and the window memory are each synthesized and laid out alone, so a
+signal between two of them should leave a register and meet little logic on
+the far side before its next one. The borders below are registered that way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Border
+     - Signals
+     - Driver side
+     - Receiving side
+   * - Aligner to scheduler
+     - ``word_i`` framing fields (valid, flush, address, word and frame
+       index, lock, mode)
+     - Output registers of the aligner
+     - Input register ``word_q`` of the scheduler
+   * - Arrival unit to scheduler
+     - Column event (valid and block tag of a column load)
+     - ``complete_o`` registers of the arrival unit
+     - Decode core register ``complete_q`` and the scheduler's input
+       register ``col_event_q``
+   * - Arrival unit to store
+     - ``col_load_o`` column states
+     - Accumulator and a buffer select registered a cycle after the
+       completion
+     - Slot write of the column load
+   * - Decoders to scheduler
+     - ``resp_i``
+     - Output registers of the decoders
+     - Input register ``resp_q`` of the scheduler
+   * - Scheduler to store
+     - ``upd_o``, ``arriving_slot_o``
+     - Router registers, slot register
+     - Input registers ``upd_q`` and ``arriving_slot_q`` of the store
+
+The scheduler takes the framing fields of the word a cycle late, so all its
+period and block times run one cycle behind the line. Every comparison it
+makes is between two of its own times, so freezing, row flags and
+protection come out as the specification gives them. The one fixed time is
+the end of issue at *s* + T_ISSUE, which the sequencer reaches
+``WORD_DELAY`` cycles earlier by its own count, so every flip still lands by
+*s* + T_SCHED. The column states are delayed in the arrival unit rather than
+in the store, where the accumulator holds them anyway until its next block
+starts. The response and update registers add two cycles to every decode's
+way back into the store and lengthen each drain by as much.
+
+The other borders of the decode core still carry logic on both sides in one
+cycle. The issue decision of the sequencer selects the store's read entry,
+and the read state passes through the scheduler into the decoders' input
+registers. The nonzero flags of the store reach the sequencer's budget and
+skip logic through an OR over the lanes. The column slot, the slot clear and
+the column valid leave the scheduler's period logic unregistered. Cutting
+these changes the issue timing of every group and is not done yet.
 
 Pass order
 ----------

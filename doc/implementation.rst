@@ -41,103 +41,70 @@ no ``test_mode_i``, so that exception is set only where the port exists.
 Border budgets
 ~~~~~~~~~~~~~~
 
-The syndrome store and the scheduler are far too large to be laid out with
-their neighbours, and alone each of them missed the common third of a cycle
-on an input. On those borders a unit laid out alone takes its budgets from
-the timing of the whole top instead. We time each side in its own unit
-netlist (the ports section of ``make synth-unit-NAME``): the driver's arrival
-at its output and the receiver's path from its input to a register, setup
-included. What is left of 3,065 ps (the period less the setup uncertainty) is
-split evenly, so the receiver's input delay and the driver's output delay add
-up to 3,065 ps and the two units alone cover the whole path at the top. The
-driver keeps its tighter output budget whenever it is laid out. The minimum
-delays stay as above. ``syn/constraints.sdc`` sets the budgets by unit name:
+Every unit takes the common budgets at every port. Until this release the
+scheduler's ``resp_i``, ``word_i`` and ``col_load_i`` and the store's
+``upd_i``, ``arriving_slot_i`` and ``col_slot_i`` had budgets taken from the
+whole top, because the receiving unit spent about two thirds of a cycle
+behind each of them (2,079 ps from ``word_i`` and 2,090 ps from
+``col_load_i`` into the scheduler's row flags, 2,239 ps from ``resp_i`` into
+the router, 2,234 ps from ``upd_i`` into the store queues). Those borders
+now end in an input register of the receiving unit (see Unit borders in
+``design.rst``), so their budgets and the zero clock latency that the two
+units took for their long input paths are gone. The column slot keeps the
+common budget as well, and the table below shows what each border takes on
+either side.
 
 .. list-table::
    :header-rows: 1
 
    * - Border (driver to receiver)
-     - Driver arrival (ps)
-     - Receiver path (ps)
-     - Left at the top (ps)
-     - Input delay (ps)
-     - Output delay (ps)
-   * - ``dsn_bch_decoder`` ``resp_o`` to scheduler ``resp_i``
-     - 98
-     - 2,239
-     - 728
-     - 462
-     - 2,603
-   * - scheduler ``upd_o`` to store ``upd_i``
-     - 99
-     - 2,234
-     - 732
-     - 465
-     - 2,600
-   * - scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
-     - 110
-     - 2,108
-     - 847
-     - 534
-     - 2,531
-   * - ``dsn_rx_aligner`` ``word_o`` to scheduler ``word_i``
-     - 134
-     - 2,079
-     - 852
-     - 560
-     - 2,505
-   * - ``dsn_sc_arrival`` ``col_load_o`` to scheduler ``col_load_i``
-     - 443
-     - 2,090
-     - 532
-     - 709
-     - 2,356
-   * - scheduler ``col_slot_o`` to store ``col_slot_i``
-     - 1,880
-     - 906
-     - 279
-     - 2,019
-     - 1,046
+     - Driver side
+     - Receiving side (ps)
+   * - Aligner ``word_o`` to scheduler ``word_i``
+     - output registers
+     - 92, into ``word_q``
+   * - Arrival unit ``complete_o`` to scheduler ``col_load_i``
+     - ``complete_o`` registers, ``complete_q`` of the decode core
+     - 30, into ``col_event_q``
+   * - Decoder ``resp_o`` to scheduler ``resp_i``
+     - output registers
+     - 30, into ``resp_q``
+   * - Scheduler ``upd_o`` to store ``upd_i``
+     - router registers
+     - STORE_UPD, into ``upd_q``
+   * - Scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
+     - slot register
+     - STORE_ARR, into ``arriving_slot_q``
+   * - Store ``group_nonzero_o`` to scheduler ``group_nonzero_i``
+     - OR of the lanes' nonzero flags
+     - 2,151, the popcount into ``u_issue.budget_q``
+   * - Store ``slot_busy_o`` to scheduler ``slot_busy_i``
+     - OR of the queue flags
+     - 849, into the sequencer
+   * - Scheduler ``read_slot_o`` to store ``read_slot_i``
+     - 822 after ``u_issue.order_q``
+     - STORE_READ, through the read multiplexer to ``read_state_o``
+   * - Store ``read_state_o`` to scheduler ``read_state_i``
+     - read multiplexer
+     - 23, wired through to ``req_o`` and the decoders' input registers
+   * - Scheduler ``col_slot_o`` to store ``col_slot_i``
+     - 1,686 after ``word_q``
+     - STORE_COL
 
-The first two rows come from the runs of each unit with the common budgets.
-The next three borders only missed once the first two had their budgets,
-so their receiver paths come from that second run. Every other port keeps
-the common budget.
+The receiving side is what the unit alone spends after the port, taken
+from the ports section of ``make synth-unit-NAME`` as the cycle less the
+setup uncertainty, the input budget and the port's worst slack. The last
+four borders still run through logic on both sides (see Failing paths).
 
-The column slot is the one border whose driver arrival is late, because
-``col_slot_o`` is worked out in the cycle from ``word_i`` and ``col_load_i``
-(the position logic of ``dsn_sched_period``). Both units alone met it, the
-scheduler with +154 ps and the store with +1,128 ps under the common
-budgets, but the whole top missed on it (see Synthesis). With the common
-budget the store saw the slot arrive at 1,031 ps and left its lane decode
-unbuffered. Its driver arrival and receiver path come from the unit runs on
-commit f2c6353. The ``col_valid`` port keeps the common budget, because it
-is a copy of ``col_load_i.valid`` and leaves the scheduler early.
-
-The aligner's ``word_o`` is the one border where the net itself costs a
-large share of the path. At the whole top the aligner drives the frame-number
+At the whole top the aligner drives the frame-number
 bits of ``word_o`` with an INVx1 that has 44 loads in the units that take
 the word (39.6 fF), and the scheduler's first gate sees a slew of 563 ps. Alone, the aligner's output
 drives nothing and the scheduler's input switches at once. We therefore give
 the aligner a load of 40 fF on every ``word_o`` bit and the scheduler a
 transition of 563 ps on every ``word_i`` bit (``set_load`` and
-``set_input_transition``). Both only tighten the units. The aligner alone
-then times ``word_o[8]`` at 355 ps with a slew of 572 ps, as the whole top
-does, and still has +205 ps against its output budget, so synthesis has no
-reason to size the driver up. A transition limit on the aligner does not
-help either, because synthesis counts an output's load behind the buffer
-that layout puts at the port. A run with a limit of 150 ps gave the same
-driver. The aligner has not been laid out again with this load.
-
-The synthesis tool aims at its own estimate of the layout, not at the
-reported slack, and that estimate starts every input path early by the depth
-of the clock tree it expects (270 to 280 ps in these two units). Our inputs
-are counted from a register's clock pin and get no such head start. With the
-budgets alone, the tool spent each gain on area and the reported slack
-missed on the next input (see Results). The store and the scheduler are
-therefore given a clock latency of zero, which takes the tree out of the
-estimate. Once the tree is built the flow times it as it is, so the layout
-does not change.
+``set_input_transition``). Both only tighten the units. With the input
+register, the word now reaches a register in the scheduler directly, so
+the slew costs only that one gate.
 
 Synthesis
 ---------

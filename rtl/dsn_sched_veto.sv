@@ -49,7 +49,7 @@ module dsn_sched_veto #(
     end
   end
 
-  // Responses with their context, straight from the scheduler's response register
+  // Responses with their context, straight from the decoder output registers
   resp_t [LANES-1:0]              resp_q;
   ctx_t                           ctx_q;
   logic  [LANES-1:0][STATE_W-1:0] state_q;

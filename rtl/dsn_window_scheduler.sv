@@ -274,18 +274,16 @@ module dsn_window_scheduler #(
     end
   end
 
-  // Context beside the decoders, one stage longer than they are for the response register
-  localparam int unsigned RESULT_DELAY = BCH_LATENCY + 1;
-
-  issue_ctx_t [RESULT_DELAY-1:0]                         ctx_pipe_q;
-  logic       [RESULT_DELAY-1:0][LANES-1:0][STATE_W-1:0] state_pipe_q;
+  // Context beside the decoders
+  issue_ctx_t [BCH_LATENCY-1:0]                         ctx_pipe_q;
+  logic       [BCH_LATENCY-1:0][LANES-1:0][STATE_W-1:0] state_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_pipe_q <= '0;
     end else begin
       ctx_pipe_q[0] <= issue;
-      for (int unsigned stage = 1; stage < RESULT_DELAY; stage++) begin
+      for (int unsigned stage = 1; stage < BCH_LATENCY; stage++) begin
         ctx_pipe_q[stage] <= ctx_pipe_q[stage-1];
       end
     end
@@ -293,19 +291,8 @@ module dsn_window_scheduler #(
 
   always_ff @(posedge clk) begin
     state_pipe_q[0] <= read_state_i;
-    for (int unsigned stage = 1; stage < RESULT_DELAY; stage++) begin
+    for (int unsigned stage = 1; stage < BCH_LATENCY; stage++) begin
       state_pipe_q[stage] <= state_pipe_q[stage-1];
-    end
-  end
-
-  // Responses are registered on the way in, ahead of the vetoes and the router's pick
-  resp_t [LANES-1:0] resp_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resp_q <= '0;
-    end else begin
-      resp_q <= resp_i;
     end
   end
 
@@ -334,9 +321,9 @@ module dsn_window_scheduler #(
   ) u_veto (
       .clk(clk),
       .rst_n(rst_n),
-      .resp_i(resp_q),
-      .ctx_i(ctx_pipe_q[RESULT_DELAY-1]),
-      .state_i(state_pipe_q[RESULT_DELAY-1]),
+      .resp_i(resp_i),
+      .ctx_i(ctx_pipe_q[BCH_LATENCY-1]),
+      .state_i(state_pipe_q[BCH_LATENCY-1]),
       .capture_i(capture),
       .comp_nonzero_i(comp_nonzero_i),
       .own_o(own_o),
@@ -354,8 +341,8 @@ module dsn_window_scheduler #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      offered[lane] = (resp_q[lane].status == DEC_CORRECTED)
-          ? resp_q[lane].flip_valid[FLIPS_PER_COMP-1:0] : '0;
+      offered[lane] = (resp_i[lane].status == DEC_CORRECTED)
+          ? resp_i[lane].flip_valid[FLIPS_PER_COMP-1:0] : '0;
     end
   end
 
