@@ -130,10 +130,26 @@ module dsn_syndrome_store #(
   upd_t  [LANES-1:0][UPD_PORTS-1:0] upd_q;
   upd_t  [LANES-1:0][UPD_PORTS-1:0] upd_in;
   slot_t                            arriving_slot_q;
+  logic  [SLOTS-1:0]                upd_busy;
+  logic  [SLOTS-1:0]                upd_busy_q;
+
+  // Slots of the updates taken in, decoded on the way in so that the busy flags leave
+  // from registers
+  always_comb begin
+    upd_busy = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+        if (upd_i[lane][port].valid && upd_i[lane][port].slot < slot_t'(SLOTS)) begin
+          upd_busy[upd_i[lane][port].slot] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid_q     <= '0;
+      upd_busy_q      <= '0;
       arriving_slot_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -141,6 +157,7 @@ module dsn_syndrome_store #(
           upd_valid_q[lane][port] <= upd_i[lane][port].valid;
         end
       end
+      upd_busy_q      <= upd_busy;
       arriving_slot_q <= arriving_slot_i;
     end
   end
@@ -294,17 +311,11 @@ module dsn_syndrome_store #(
   logic             queued_any;
 
   always_comb begin
-    busy_any   = '0;
-    queued_any = 1'b0;
+    busy_any   = upd_busy_q;
+    queued_any = upd_valid_q != '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       busy_any |= near_busy[lane] | arriving_busy[lane];
       queued_any |= (near_level[lane] != '0) || (arriving_level[lane] != '0);
-      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        if (upd_valid_q[lane][port] && upd_q[lane][port].slot < slot_t'(SLOTS)) begin
-          busy_any[upd_q[lane][port].slot] = 1'b1;
-        end
-        queued_any |= upd_valid_q[lane][port];
-      end
     end
   end
 
