@@ -283,10 +283,6 @@ the far side before its next one. The borders below are registered that way.
      - Accumulator and a buffer select registered a cycle after the
        completion
      - Slot write of the column load
-   * - Decoders to scheduler
-     - ``resp_i``
-     - Output registers of the decoders
-     - Input register ``resp_q`` of the scheduler
    * - Scheduler to store
      - ``upd_o``, ``arriving_slot_o``
      - Router registers, slot register
@@ -300,11 +296,14 @@ the end of issue at *s* + T_ISSUE, which the sequencer reaches
 ``WORD_DELAY`` cycles earlier by its own count, so every flip still lands by
 *s* + T_SCHED. The column states are delayed in the arrival unit rather than
 in the store, where the accumulator holds them anyway until its next block
-starts. The response and update registers add two cycles to every decode's
-way back into the store and lengthen each drain by as much.
+starts. The update register adds a cycle to every decode's way back into
+the store and lengthens each drain by as much.
 
 The other borders of the decode core still carry logic on both sides in one
-cycle. The issue decision of the sequencer selects the store's read entry,
+cycle. The decoders' responses go straight into the vetoes and the router's
+pick. A response register there was tried, and with it and the update
+register the period after a held one (the directed overrun case of the core
+bench) still issued at *s* + T_ISSUE and overran. The issue decision of the sequencer selects the store's read entry,
 and the read state passes through the scheduler into the decoders' input
 registers. The nonzero flags of the store reach the sequencer's budget and
 skip logic through an OR over the lanes. The column slot, the slot clear and

@@ -47,12 +47,11 @@ scheduler's ``resp_i``, ``word_i`` and ``col_load_i`` and the store's
 whole top, because the receiving unit spent about two thirds of a cycle
 behind each of them (2,079 ps from ``word_i`` and 2,090 ps from
 ``col_load_i`` into the scheduler's row flags, 2,239 ps from ``resp_i`` into
-the router, 2,234 ps from ``upd_i`` into the store queues). Those borders
-now end in an input register of the receiving unit (see Unit borders in
-``design.rst``), so their budgets and the zero clock latency that the two
-units took for their long input paths are gone. The column slot keeps the
-common budget as well, and the table below shows what each border takes on
-either side.
+the router, 2,234 ps from ``upd_i`` into the store queues). All but
+``resp_i`` now end in an input register of the receiving unit (see Unit
+borders in ``design.rst``). The budgets are gone on every port, and so is
+the zero clock latency that the two units took for their long input paths.
+The table below shows what each border takes on either side.
 
 .. list-table::
    :header-rows: 1
@@ -68,33 +67,47 @@ either side.
      - 30, into ``col_event_q``
    * - Decoder ``resp_o`` to scheduler ``resp_i``
      - output registers
-     - 30, into ``resp_q``
+     - 2,285, through the vetoes into the router's pick
    * - Scheduler ``upd_o`` to store ``upd_i``
      - router registers
-     - STORE_UPD, into ``upd_q``
+     - 388, into ``upd_q`` and the slot decode of its busy flags, and a
+       whole cycle from there through the merges (see Failing paths)
    * - Scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
      - slot register
-     - STORE_ARR, into ``arriving_slot_q``
+     - 30, into ``arriving_slot_q``
    * - Store ``group_nonzero_o`` to scheduler ``group_nonzero_i``
      - OR of the lanes' nonzero flags
-     - 2,151, the popcount into ``u_issue.budget_q``
+     - 2,133, the popcount into ``u_issue.budget_q``
    * - Store ``slot_busy_o`` to scheduler ``slot_busy_i``
-     - OR of the queue flags
-     - 849, into the sequencer
+     - 463, an OR of the queue flags and the input register's slots
+     - 844, into the sequencer
    * - Scheduler ``read_slot_o`` to store ``read_slot_i``
-     - 822 after ``u_issue.order_q``
-     - STORE_READ, through the read multiplexer to ``read_state_o``
+     - 720 after ``u_issue.order_q``
+     - 1,051, through the read multiplexer to ``read_state_o``
    * - Store ``read_state_o`` to scheduler ``read_state_i``
      - read multiplexer
      - 23, wired through to ``req_o`` and the decoders' input registers
    * - Scheduler ``col_slot_o`` to store ``col_slot_i``
-     - 1,686 after ``word_q``
-     - STORE_COL
+     - 1,846 after ``word_q``
+     - 751, into the lanes' stale flags
+   * - Scheduler ``own_o`` to store ``own_i``
+     - veto registers
+     - 1,664, into the lane states
+   * - Scheduler ``clear_valid_o`` to store ``clear_valid_i``
+     - 1,508 after ``word_q``
+     - 1,683, into the lanes and the arriving rows
 
 The receiving side is what the unit alone spends after the port, taken
-from the ports section of ``make synth-unit-NAME`` as the cycle less the
-setup uncertainty, the input budget and the port's worst slack. The last
-four borders still run through logic on both sides (see Failing paths).
+from the ports section of ``make synth-unit-NAME`` on this tree as the cycle
+less the setup uncertainty, the input budget and the port's worst slack
+(and the output budget too for the read path, which runs through to an
+output), and the driver side likewise from the output's slack. A third of
+the cycle is about 1,040 ps. The responses, the nonzero flags, the read
+path, the column slot, the own clears and the slot clear still run through
+more logic than that on one side, and their cuts are proposed under Failing
+paths. The store also takes a fan-out limit of 16 (``set_max_fanout``),
+which has synthesis build the buffer trees of its merge and placement nets
+so that the reported slack counts them.
 
 At the whole top the aligner drives the frame-number
 bits of ``word_o`` with an INVx1 that has 44 loads in the units that take
@@ -189,8 +202,8 @@ the full size neither fits in the time we have for a layout run: the
 scheduler's layout was stopped after 39 minutes at the start of the resizing
 after global placement, which alone took 33 minutes and 5.2 GB (see What was
 not run), and the store is half as large again. Alone at the full size the
-store misses by 113 ps on ``upd_i`` and the scheduler by 63 ps on ``word_i``
-in the reported slack (see Results). These two units are
+store misses by 129 ps after its update input register and the scheduler by
+251 ps on ``resp_i`` in the reported slack (see Results). These two units are
 therefore laid out at the formal size of the specification
 (``DSN_CFG_FORMAL``: 16 x 16 blocks, GF(2^5), t = 2, four lanes), the size
 that the specification already defines for the proofs of the decode core.
@@ -201,10 +214,11 @@ holds one instance of the unit with the parameters that
 ``dsn_sc_decode_core`` gives it at that size, and its ports have the unit's
 names and the types of that size (``rtl/dsn_formal_pkg.sv``, which the
 formal wrappers of ``dv/formal`` share). It adds no
-logic. Because the port names are kept, the border budgets of
-``syn/constraints.sdc`` apply to the wrappers as they stand. These budgets
-are the figures of the full-size units, and we keep them because they are
-what the units must meet in the product. Synthesis and the reference of
+logic. Because the port names are kept, the constraints of
+``syn/constraints.sdc`` apply to the wrappers as they stand. The layouts of
+the two wrappers in the results below were made under the border budgets
+of the full-size units, which are now retired, and on the RTL before the
+borders were registered. Synthesis and the reference of
 ``make equiv`` read the wrappers from ``syn/formal/dsn_units_formal.f``, and
 ``make synth`` still builds both units at the full size.
 
@@ -671,6 +685,81 @@ block register ``complete_block_q``, where its worst paths to ``col_load_o``
 (16,324 bits) start. With the
 common budgets it had +471 ps on every figure.
 
+With the borders registered and the common budgets on every port, the
+changed units were synthesized again alone (``make synth-unit-NAME``, two
+threads for the store and the scheduler and one for the others, on a
+machine shared with other work at a load of 17 to 33):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, RTL
+     - Cells
+     - Registers
+     - Worst setup slack (ps)
+     - Worst path
+     - Layout estimate (ps)
+     - Wall time, peak memory
+   * - ``dsn_window_scheduler``, commit 47c62d1 (with a response register)
+     - 518,209
+     - 80,849
+     - -117 (total -336)
+     - ``group_nonzero_i`` into ``u_issue.budget_q``
+     - +12
+     - 18.4 min, 2.7 GB
+   * - ``dsn_window_scheduler``, this tree
+     - 519,920
+     - 79,689
+     - -251 (total -114,132)
+     - ``resp_i`` into ``u_route.pick_q``
+     - 0
+     - 21.7 min, 2.7 GB
+   * - ``dsn_syndrome_store``, commit 47c62d1
+     - 800,177
+     - 121,203
+     - -129 (total -18,322)
+     - ``upd_q`` to ``g_lane[4].u_near_queue.array_q``
+     - +36
+     - 13.5 min, 2.0 GB
+   * - ``dsn_syndrome_store``, this tree, fan-out limit of 16
+     - 885,867
+     - 121,208
+     - -48 (total -15,339)
+     - ``read_entry_i`` to ``read_state_o``, then ``upd_q`` to
+       ``g_lane[4].u_lane.state_q`` (-27)
+     - +303
+     - 18.6 min, 2.1 GB
+   * - ``dsn_bch_decoder``, this tree
+     - 12,519
+     - 628
+     - +1,209
+     - ``g_t3.u_locator`` between registers
+     - +1,240
+     - 53 s, 0.1 GB
+   * - ``dsn_rx_aligner``, this tree
+     - 21,936
+     - 5,833
+     - +969
+     - ``u_match.match_o`` to ``candidate`` between registers
+     - +984
+     - 53 s, 0.2 GB
+
+The first scheduler run had a register on ``resp_i`` as well. With it, the
+sequencer took two more cycles per drain (the response and the store's
+update register), and the core bench's directed overrun case failed: the
+period after the held one still issued at *s* + T_ISSUE and overran. The
+register was therefore taken out again, and ``resp_i`` misses by 251 ps
+alone. In both runs the scheduler's row flags, which took 2,079 ps behind
+``word_i`` before, are register to register from ``word_q`` (+137 ps and
++32 ps), and ``word_i`` and ``col_load_i`` meet with +1,942 ps and
++2,004 ps. The store's ``upd_i`` and ``arriving_slot_i`` meet with
++2,004 ps. The store's worst path is now the merge and placement after its
+input register, which takes a whole cycle in the reported slack (nets of 28
+to 43 loads on x1 cells, slews up to 527 ps) and meets in the layout
+estimate. The decoder and the aligner meet with the common output budget on
+``resp_o`` and ``word_o`` (the aligner still with the 40 fF load). The
+arrival unit, whose column output changed, was not synthesized again.
+
 The store and the scheduler were synthesized four times on the way to the
 border budgets, each run with ``make synth-unit-NAME`` at two threads on the
 shared machine. The worst path is named with its slack:
@@ -944,35 +1033,38 @@ the slow corner, of ``make synth`` for the whole top and of
      - Proposed RTL change
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
-     - -205 with the common budgets, +94 with the border budgets
-     - Closed by the border budgets (see Constraints), with no change in the
-       RTL. With the common 1,031 ps the path misses in front of the full
-       ranks of an arriving group (pairwise lane compares and a popcount of
-       up to 47 bits) and the write into the 32 buffer entries. Should the
-       common budget be wanted again, keep groups unranked in the buffer and
-       rank the buffer head when it is loaded, and compare the raw lane bits
-       of each pair of flips for each pair of halves beside the half
-       compares.
+     - -251 with the common budgets on this tree (-205 on an earlier RTL,
+       +94 with the border budgets that are now retired)
+     - A register on ``resp_i`` closes it (+2,004 ps), but it adds a cycle
+       to every drain, and together with the store's update register the
+       core bench's directed overrun case then overran in the period after
+       the held one. We propose to take the cycle back inside the component
+       decoder, which has +1,209 ps between registers alone, by merging two
+       of its ten stages, so that the register in the scheduler keeps
+       ``BCH_LATENCY`` + 1 at ten cycles and the schedule as it is. The
+       earlier proposal (rank the buffer head when it is loaded) would
+       shorten the path without a register but keep the border unregistered.
+   * - ``dsn_window_scheduler``
+     - ``group_nonzero_i`` to ``u_issue.budget_q`` (alone)
+     - -99 on this tree, -117 with the response register
+     - The popcount of each slot's nonzero groups (about 1,070 ps) runs
+       behind the port. Count the groups in the store from its lane flags
+       and register the counts there, and let the sequencer wait SETTLE = 2
+       cycles after the last update of a set, so that it never reads the
+       count of flags that are still changing. That costs one more cycle per
+       drain, so it needs the cycle of the row above as well.
    * - ``dsn_syndrome_store``
-     - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
-     - -200 with the common budgets, -158 with the border budgets (layout
-       estimate +25)
-     - The input budget in front of the two merges and the placement into
-       the queue array. With its border budget of 465 ps the path still
-       misses in the reported slack, through nets of up to 71 loads that the
-       synthesis tool leaves to layout. At the top ``upd_i`` comes from the router's output
-       register and the path does not fail. To close it at the unit too,
-       register the placed items with their places and write enables, write
-       the banks from that stage in the next cycle, and let the head read take
-       an item from the stage until it is in the array. About 900 ps of the
-       path lie in the bank choice after the placement, which this cut takes
-       off and a register on the bank items would not. A trial of this cut,
-       not adopted because it has not been simulated, gave -175 ps in
-       ``make synth-unit-dsn_syndrome_store``. The worst path then ran from
-       ``upd_i`` through the merges and the room check into the
-       ``lane_ready_o`` register, and register to register fell from +508 ps to
-       +241 ps through the head read, so the room check needs a cut of its
-       own as well.
+     - ``upd_q`` to ``g_lane[].u_near_queue.array_q`` (alone, between
+       registers)
+     - -129 with the input register (layout estimate +36), -27 with a
+       fan-out limit of 16 (layout estimate +303)
+     - The merge and the placement into the queue array after the new input
+       register. Before the register, the same logic missed by 200 ps from
+       ``upd_i`` under the common budgets. Register the placed items with
+       their places and write enables and write the banks from that stage
+       in the next cycle (the cut described before, which gave -175 ps on
+       an RTL without the input register, with its room check still to
+       cut).
 
 The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
 by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
@@ -1588,10 +1680,13 @@ What was not run
   between two netlist units on different clocks would not show there.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- The whole top was not assembled again (``make synth``) from the netlists
-  of the store, the scheduler, the decoder, the aligner and the arrival unit
-  made with the border budgets, so its figures above are those of the
-  common budgets.
+- The whole top was not assembled again (``make synth``, ``make
+  synth-lite``) on the RTL with registered borders, and the arrival unit,
+  whose column output now leaves a cycle after the completion, was neither
+  synthesized nor laid out again. The whole-top figures above are of
+  commit 632ea35 and its per-port budgets, and no unit's layout or
+  gate-level run is of the present RTL of the store, the scheduler, the
+  arrival unit or the decode core.
 - The syndrome store and the scheduler were laid out at the formal size
   only (see Reduced sizes). A layout of the scheduler
   at full size, on the netlist that meets alone, was started

@@ -69,6 +69,13 @@ switch -- $unit {
     # switch at once, so we give it that slew.
     set_input_transition 563 [get_ports word_i*]
   }
+  dsn_syndrome_store -
+  dsn_syndrome_store_formal {
+    # The merge and placement of the crossing updates drive nets of 30 to 40 loads on x1
+    # cells, which synthesis would leave to layout to buffer. A fanout limit has it build
+    # the trees, so that the reported slack counts them.
+    set_max_fanout 16 [current_design]
+  }
   dsn_rx_aligner {
     # The receiving units present 39.6 fF on the widest word_o net at the whole top
     # (44 pins and their wire), which the output alone would not see.
