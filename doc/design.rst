@@ -189,9 +189,10 @@ the store one cycle later. The decode core passes the block completion to
 the scheduler one cycle late as well, so a set is never issued before its
 last row is in. The column half of the next set reaches the store one cycle
 after the completion, because the scheduler maps it to a slot from the
-completion, which it registers on the way in (see Unit borders). Inside a lane, the updates of one cycle that hit the same
-entry are merged first, so that every entry takes at most one of them and an
-OR replaces the XOR of each source. Each set of a lane has its own clock
+completion, which it registers on the way in (see Unit borders). Inside a
+lane, the updates of one cycle that hit the same entry are merged first, so
+that every entry takes at most one of them and an OR replaces the XOR of
+each source. Each set of a lane has its own clock
 gate, opened only in a cycle that writes the set, and each queue gates the
 clock of its array in cycles without input. The state of a set that takes no
 write therefore holds without clock edges, and the result is the same as

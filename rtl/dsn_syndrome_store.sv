@@ -1,9 +1,8 @@
 // Syndrome store of the staircase window: the 32-bit state of every component of five sets.
 // Sets sit in slots given out by the scheduler, and a component lives in lane c mod 16, entry
 // c div 16. Arrival row states land one cycle after they come in, column loads are written
-// directly, crossing updates are registered on the way in and pass through two lane queues (one
-// into the arriving set, one for the others) that drain one entry a cycle, and own clears of
-// accepted decodes go straight in.
+// directly, crossing updates pass through two lane queues (one into the arriving set, one for
+// the others) that drain one entry a cycle, and own clears of accepted decodes go straight in.
 module dsn_syndrome_store #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned NEAR_DEPTH = 16,
@@ -123,58 +122,6 @@ module dsn_syndrome_store #(
     end
   end
 
-  // Input register of the crossing updates. They are merged and queued a cycle after they
-  // come in, so the queues keep room for one more cycle of full input behind the ready, and
-  // an update held here keeps its slot busy.
-  logic  [LANES-1:0][UPD_PORTS-1:0] upd_valid_q;
-  upd_t  [LANES-1:0][UPD_PORTS-1:0] upd_q;
-  upd_t  [LANES-1:0][UPD_PORTS-1:0] upd_in;
-  slot_t                            arriving_slot_q;
-  logic  [SLOTS-1:0]                upd_busy;
-  logic  [SLOTS-1:0]                upd_busy_q;
-
-  // Slots of the updates taken in, decoded on the way in so that the busy flags leave
-  // from registers
-  always_comb begin
-    upd_busy = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        if (upd_i[lane][port].valid && upd_i[lane][port].slot < slot_t'(SLOTS)) begin
-          upd_busy[upd_i[lane][port].slot] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upd_valid_q     <= '0;
-      upd_busy_q      <= '0;
-      arriving_slot_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-          upd_valid_q[lane][port] <= upd_i[lane][port].valid;
-        end
-      end
-      upd_busy_q      <= upd_busy;
-      arriving_slot_q <= arriving_slot_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    upd_q <= upd_i;
-  end
-
-  always_comb begin
-    upd_in = upd_q;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        upd_in[lane][port].valid = upd_valid_q[lane][port];
-      end
-    end
-  end
-
   // Lanes
   logic [LANES-1:0][SLOTS-1:0] near_busy;
   logic [LANES-1:0][SLOTS-1:0] arriving_busy;
@@ -198,7 +145,7 @@ module dsn_syndrome_store #(
     dsn_store_merge #(
         .upd_t(upd_t)
     ) u_merge (
-        .upd_i(upd_in[lane]),
+        .upd_i(upd_i[lane]),
         .upd_o(merged)
     );
 
@@ -207,18 +154,17 @@ module dsn_syndrome_store #(
       for (int unsigned port = 0; port < UPD_PORTS; port++) begin
         near_push[port] = merged[port];
         arriving_push[port] = merged[port];
-        near_push[port].valid = merged[port].valid && merged[port].slot != arriving_slot_q;
-        arriving_push[port].valid = merged[port].valid && merged[port].slot == arriving_slot_q;
-        near_offer[port] = upd_in[lane][port].valid && upd_in[lane][port].slot != arriving_slot_q;
-        arriving_offer[port] = upd_in[lane][port].valid
-            && upd_in[lane][port].slot == arriving_slot_q;
+        near_push[port].valid = merged[port].valid && merged[port].slot != arriving_slot_i;
+        arriving_push[port].valid = merged[port].valid && merged[port].slot == arriving_slot_i;
+        near_offer[port] = upd_i[lane][port].valid && upd_i[lane][port].slot != arriving_slot_i;
+        arriving_offer[port] = upd_i[lane][port].valid && upd_i[lane][port].slot == arriving_slot_i;
       end
     end
 
     dsn_store_queue #(
         .CFG(CFG),
         .DEPTH(NEAR_DEPTH),
-        .MARGIN(READY_MARGIN + 1),
+        .MARGIN(READY_MARGIN),
         .upd_t(upd_t)
     ) u_near_queue (
         .clk(clk),
@@ -235,7 +181,7 @@ module dsn_syndrome_store #(
     dsn_store_queue #(
         .CFG(CFG),
         .DEPTH(ARRIVING_DEPTH),
-        .MARGIN(READY_MARGIN + 1),
+        .MARGIN(READY_MARGIN),
         .upd_t(upd_t)
     ) u_arriving_queue (
         .clk(clk),
@@ -250,8 +196,7 @@ module dsn_syndrome_store #(
     );
 
     // Ready comes straight from a register and promises room for full input in its own cycle
-    // and the two after it, so the router may register its pick. The input register adds the
-    // third cycle to the queues' margin.
+    // and the two after it, so the router may register its pick
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_ready_o[lane] <= 1'b0;
@@ -311,8 +256,8 @@ module dsn_syndrome_store #(
   logic             queued_any;
 
   always_comb begin
-    busy_any   = upd_busy_q;
-    queued_any = upd_valid_q != '0;
+    busy_any   = '0;
+    queued_any = 1'b0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       busy_any |= near_busy[lane] | arriving_busy[lane];
       queued_any |= (near_level[lane] != '0) || (arriving_level[lane] != '0);
