@@ -239,15 +239,13 @@ point (the last issue of a busy period comes within a few cycles of
 T_ISSUE).
 
 The router samples each lane's ready a cycle before the pick, so an update
-can reach the store two cycles after the ready it was sent on, and the store
-holds it one more cycle in its input register before the merge. The store
+can reach the store two cycles after the ready it was sent on. The store
 therefore drives ``lane_ready_o`` straight from a register, and when it is
-high in cycle t the lane's queues take four updates in each of the cycles
-t + 1, t + 2 and t + 3. A queue of depth D is ready only up to a level of
-D − 12, because it grows by at most three entries a cycle (four in, one
-out). An update in the input register keeps its slot busy, so a set is
-never issued past it. Every queue asserts that it never drops an update,
-and no combinational path runs from the store through the router and back.
+high in cycle t the lane takes four updates in each of the cycles t, t + 1
+and t + 2. A queue of depth D is ready only up to a level of D − 9, because
+it grows by at most three entries a cycle (four in, one out). Every queue
+asserts that it never drops an update, and no combinational path runs from
+the store through the router and back.
 
 The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots
@@ -284,10 +282,6 @@ the far side before its next one. The borders below are registered that way.
      - Accumulator and a buffer select registered a cycle after the
        completion
      - Slot write of the column load
-   * - Scheduler to store
-     - ``upd_o``, ``arriving_slot_o``
-     - Router registers, slot register
-     - Input registers ``upd_q`` and ``arriving_slot_q`` of the store
 
 The scheduler takes the framing fields of the word a cycle late, so all its
 period and block times run one cycle behind the line. Every comparison it
@@ -295,21 +289,26 @@ makes is between two of its own times, so freezing, row flags and
 protection come out as the specification gives them. The one fixed time is
 the end of issue at *s* + T_ISSUE, which the sequencer reaches
 ``WORD_DELAY`` cycles earlier by its own count, so every flip still lands by
-*s* + T_SCHED. The column states are delayed in the arrival unit rather than
+*s* + T_SCHED. Against the window memory's departures, though, the row
+flags of a block now go out F_LEAD − 1 cycles ahead of its first word, one
+cycle later than before. The column states are delayed in the arrival unit rather than
 in the store, where the accumulator holds them anyway until its next block
-starts. The update register adds a cycle to every decode's way back into
-the store and lengthens each drain by as much.
+starts.
 
 The other borders of the decode core still carry logic on both sides in one
-cycle. The decoders' responses go straight into the vetoes and the router's
-pick. A response register there was tried, and with it and the update
-register the period after a held one (the directed overrun case of the core
-bench) still issued at *s* + T_ISSUE and overran. The issue decision of the sequencer selects the store's read entry,
-and the read state passes through the scheduler into the decoders' input
-registers. The nonzero flags of the store reach the sequencer's budget and
-skip logic through an OR over the lanes. The column slot, the slot clear and
-the column valid leave the scheduler's period logic unregistered. Cutting
-these changes the issue timing of every group and is not done yet.
+cycle. The crossing updates go from the router's registers straight into
+the store's merges, and the decoders' responses straight into the vetoes and
+the router's pick. An input register on either adds a cycle to every drain
+between dependent sets. Both were tried, the update register alone and
+with the response register, and either way the core bench's directed
+overrun case failed: the period after the held one still issued at *s* +
+T_ISSUE and overran, where the design without them recovers in that period.
+The issue decision of the sequencer selects the store's read entry, and the
+read state passes through the scheduler into the decoders' input registers.
+The nonzero flags of the store reach the sequencer's budget and skip logic
+through an OR over the lanes. The column slot, the slot clear and the
+column valid leave the scheduler's period logic unregistered. Cutting these
+changes the issue timing of every group and is not done yet.
 
 Pass order
 ----------

@@ -47,10 +47,13 @@ scheduler's ``resp_i``, ``word_i`` and ``col_load_i`` and the store's
 whole top, because the receiving unit spent about two thirds of a cycle
 behind each of them (2,079 ps from ``word_i`` and 2,090 ps from
 ``col_load_i`` into the scheduler's row flags, 2,239 ps from ``resp_i`` into
-the router, 2,234 ps from ``upd_i`` into the store queues). All but
-``resp_i`` now end in an input register of the receiving unit (see Unit
-borders in ``design.rst``). The budgets are gone on every port, and so is
-the zero clock latency that the two units took for their long input paths.
+the router, 2,234 ps from ``upd_i`` into the store queues). ``word_i`` and
+the tag of ``col_load_i`` now end in an input register of the scheduler (see
+Unit borders in ``design.rst``). The input registers on ``resp_i`` and
+``upd_i`` that we tried are not in the tree, because each adds a cycle to
+every drain and the core bench's directed overrun case then fails. The
+budgets are gone on every port, and so is the zero clock latency that the
+two units took for their long input paths.
 The table below shows what each border takes on either side.
 
 .. list-table::
@@ -70,42 +73,41 @@ The table below shows what each border takes on either side.
      - 2,285, through the vetoes into the router's pick
    * - Scheduler ``upd_o`` to store ``upd_i``
      - router registers
-     - 388, into ``upd_q`` and the slot decode of its busy flags, and a
-       whole cycle from there through the merges (see Failing paths)
+     - STORE3_UPD, through the merges into the queues
    * - Scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
      - slot register
-     - 30, into ``arriving_slot_q``
+     - STORE3_ARR, into the arriving-set queues
    * - Store ``group_nonzero_o`` to scheduler ``group_nonzero_i``
      - OR of the lanes' nonzero flags
      - 2,133, the popcount into ``u_issue.budget_q``
    * - Store ``slot_busy_o`` to scheduler ``slot_busy_i``
-     - 463, an OR of the queue flags and the input register's slots
+     - STORE3_BUSY, an OR of the queue flags
      - 844, into the sequencer
    * - Scheduler ``read_slot_o`` to store ``read_slot_i``
      - 720 after ``u_issue.order_q``
-     - 1,051, through the read multiplexer to ``read_state_o``
+     - STORE3_READ, through the read multiplexer to ``read_state_o``
    * - Store ``read_state_o`` to scheduler ``read_state_i``
      - read multiplexer
      - 23, wired through to ``req_o`` and the decoders' input registers
    * - Scheduler ``col_slot_o`` to store ``col_slot_i``
      - 1,846 after ``word_q``
-     - 751, into the lanes' stale flags
+     - STORE3_COL, into the lanes' stale flags
    * - Scheduler ``own_o`` to store ``own_i``
      - veto registers
-     - 1,664, into the lane states
+     - STORE3_OWN, into the lane states
    * - Scheduler ``clear_valid_o`` to store ``clear_valid_i``
      - 1,508 after ``word_q``
-     - 1,683, into the lanes and the arriving rows
+     - STORE3_CLEAR, into the lanes and the arriving rows
 
 The receiving side is what the unit alone spends after the port, taken
 from the ports section of ``make synth-unit-NAME`` on this tree as the cycle
 less the setup uncertainty, the input budget and the port's worst slack
 (and the output budget too for the read path, which runs through to an
 output), and the driver side likewise from the output's slack. A third of
-the cycle is about 1,040 ps. The responses, the nonzero flags, the read
-path, the column slot, the own clears and the slot clear still run through
-more logic than that on one side, and their cuts are proposed under Failing
-paths. The store also takes a fan-out limit of 16 (``set_max_fanout``),
+the cycle is about 1,040 ps. The responses, the crossing updates and the
+arriving slot, the nonzero flags, the read path, the column slot, the own
+clears and the slot clear still run through more logic than that on one
+side, and their cuts are proposed under Failing paths. The store also takes a fan-out limit of 16 (``set_max_fanout``),
 which has synthesis build the buffer trees of its merge and placement nets
 so that the reported slack counts them.
 
@@ -714,14 +716,15 @@ machine shared with other work at a load of 17 to 33):
      - ``resp_i`` into ``u_route.pick_q``
      - 0
      - 21.7 min, 2.7 GB
-   * - ``dsn_syndrome_store``, commit 47c62d1
+   * - ``dsn_syndrome_store``, commit 47c62d1 (update input register)
      - 800,177
      - 121,203
      - -129 (total -18,322)
      - ``upd_q`` to ``g_lane[4].u_near_queue.array_q``
      - +36
      - 13.5 min, 2.0 GB
-   * - ``dsn_syndrome_store``, this tree, fan-out limit of 16
+   * - ``dsn_syndrome_store``, commit cab121c (update input register,
+       fan-out limit of 16)
      - 885,867
      - 121,208
      - -48 (total -15,339)
@@ -729,6 +732,13 @@ machine shared with other work at a load of 17 to 33):
        ``g_lane[4].u_lane.state_q`` (-27)
      - +303
      - 18.6 min, 2.1 GB
+   * - ``dsn_syndrome_store``, this tree (fan-out limit of 16)
+     - STORE3_CELLS
+     - STORE3_REGS
+     - STORE3_WNS
+     - STORE3_PATH
+     - STORE3_EST
+     - STORE3_WALL
    * - ``dsn_bch_decoder``, this tree
      - 12,519
      - 628
@@ -752,11 +762,13 @@ register was therefore taken out again, and ``resp_i`` misses by 251 ps
 alone. In both runs the scheduler's row flags, which took 2,079 ps behind
 ``word_i`` before, are register to register from ``word_q`` (+137 ps and
 +32 ps), and ``word_i`` and ``col_load_i`` meet with +1,942 ps and
-+2,004 ps. The store's ``upd_i`` and ``arriving_slot_i`` meet with
-+2,004 ps. The store's worst path is now the merge and placement after its
-input register, which takes a whole cycle in the reported slack (nets of 28
-to 43 loads on x1 cells, slews up to 527 ps) and meets in the layout
-estimate. The decoder and the aligner meet with the common output budget on
++2,004 ps. With its update input register the store's ``upd_i`` and
+``arriving_slot_i`` met with +2,004 ps, and its worst path moved to the
+merge and placement after the register, which took a whole cycle in the
+reported slack (nets of 28 to 43 loads on x1 cells, slews up to 527 ps) and
+met in the layout estimate. The fan-out limit took that path from -129 ps
+to -27 ps. The register was taken out again for the overrun case, like the
+response register (see Unit borders in ``design.rst``). The decoder and the aligner meet with the common output budget on
 ``resp_o`` and ``word_o`` (the aligner still with the 40 fF load). The
 arrival unit, whose column output changed, was not synthesized again.
 
@@ -1054,17 +1066,19 @@ the slow corner, of ``make synth`` for the whole top and of
        count of flags that are still changing. That costs one more cycle per
        drain, so it needs the cycle of the row above as well.
    * - ``dsn_syndrome_store``
-     - ``upd_q`` to ``g_lane[].u_near_queue.array_q`` (alone, between
-       registers)
-     - -129 with the input register (layout estimate +36), -27 with a
-       fan-out limit of 16 (layout estimate +303)
-     - The merge and the placement into the queue array after the new input
-       register. Before the register, the same logic missed by 200 ps from
-       ``upd_i`` under the common budgets. Register the placed items with
-       their places and write enables and write the banks from that stage
-       in the next cycle (the cut described before, which gave -175 ps on
-       an RTL without the input register, with its room check still to
-       cut).
+     - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
+     - STORE3_WNS on this tree with the common budgets and a fan-out limit of
+       16; -129 and -27 (between registers) with an update input register
+     - The two merges and the placement into the queue array take about two
+       thirds of a cycle behind the port. An input register closes the port
+       but costs a cycle per drain, which the directed overrun case of the
+       core bench does not survive. We propose to register the placed items
+       with their places and write enables and write the banks from that
+       stage in the next cycle, with the head read taking an item from the
+       stage until it is in the array (the cut described before, which gave
+       -175 ps on an earlier RTL, with its room check still to cut), so that
+       the update lands no later than now. An input register needs a cycle
+       won back elsewhere in the drain.
 
 The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
 by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
