@@ -73,31 +73,31 @@ The table below shows what each border takes on either side.
      - 2,285, through the vetoes into the router's pick
    * - Scheduler ``upd_o`` to store ``upd_i``
      - router registers
-     - STORE3_UPD, through the merges into the queues
+     - 2,362, through the merges into the queues
    * - Scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
      - slot register
-     - STORE3_ARR, into the arriving-set queues
+     - 1,985, into the arriving-set queues
    * - Store ``group_nonzero_o`` to scheduler ``group_nonzero_i``
      - OR of the lanes' nonzero flags
      - 2,133, the popcount into ``u_issue.budget_q``
    * - Store ``slot_busy_o`` to scheduler ``slot_busy_i``
-     - STORE3_BUSY, an OR of the queue flags
+     - 400, an OR of the queue flags
      - 844, into the sequencer
    * - Scheduler ``read_slot_o`` to store ``read_slot_i``
      - 720 after ``u_issue.order_q``
-     - STORE3_READ, through the read multiplexer to ``read_state_o``
+     - 710, through the read multiplexer to ``read_state_o``
    * - Store ``read_state_o`` to scheduler ``read_state_i``
      - read multiplexer
      - 23, wired through to ``req_o`` and the decoders' input registers
    * - Scheduler ``col_slot_o`` to store ``col_slot_i``
      - 1,846 after ``word_q``
-     - STORE3_COL, into the lanes' stale flags
+     - 784, into the lanes' stale flags
    * - Scheduler ``own_o`` to store ``own_i``
      - veto registers
-     - STORE3_OWN, into the lane states
+     - 1,509, into the lane states
    * - Scheduler ``clear_valid_o`` to store ``clear_valid_i``
      - 1,508 after ``word_q``
-     - STORE3_CLEAR, into the lanes and the arriving rows
+     - 1,491, into the lanes and the arriving rows
 
 The receiving side is what the unit alone spends after the port, taken
 from the ports section of ``make synth-unit-NAME`` on this tree as the cycle
@@ -107,9 +107,10 @@ output), and the driver side likewise from the output's slack. A third of
 the cycle is about 1,040 ps. The responses, the crossing updates and the
 arriving slot, the nonzero flags, the read path, the column slot, the own
 clears and the slot clear still run through more logic than that on one
-side, and their cuts are proposed under Failing paths. The store also takes a fan-out limit of 16 (``set_max_fanout``),
-which has synthesis build the buffer trees of its merge and placement nets
-so that the reported slack counts them.
+side, and their cuts are proposed under Failing paths. The store also
+takes a fan-out limit of 16 (``set_max_fanout``), which has synthesis build
+the buffer trees of its merge and placement nets so that the reported slack
+counts them.
 
 At the whole top the aligner drives the frame-number
 bits of ``word_o`` with an INVx1 that has 44 loads in the units that take
@@ -733,12 +734,12 @@ machine shared with other work at a load of 17 to 33):
      - +303
      - 18.6 min, 2.1 GB
    * - ``dsn_syndrome_store``, this tree (fan-out limit of 16)
-     - STORE3_CELLS
-     - STORE3_REGS
-     - STORE3_WNS
-     - STORE3_PATH
-     - STORE3_EST
-     - STORE3_WALL
+     - 881,750
+     - 118,576
+     - -328 (total -514,499)
+     - ``upd_i`` to ``g_lane[3].u_arriving_queue.array_q``
+     - +10
+     - 12.6 min, 2.1 GB
    * - ``dsn_bch_decoder``, this tree
      - 12,519
      - 628
@@ -768,7 +769,12 @@ merge and placement after the register, which took a whole cycle in the
 reported slack (nets of 28 to 43 loads on x1 cells, slews up to 527 ps) and
 met in the layout estimate. The fan-out limit took that path from -129 ps
 to -27 ps. The register was taken out again for the overrun case, like the
-response register (see Unit borders in ``design.rst``). The decoder and the aligner meet with the common output budget on
+response register (see Unit borders in ``design.rst``), and the store of
+this tree misses by 328 ps from ``upd_i`` into its arriving-set queues with
+the fan-out limit. It was not run without the limit on this RTL, so what
+the limit does there is not known (the store of commit 9a5beb8 missed by
+200 ps there under the common budgets, with the clock latency of that
+time). The decoder and the aligner meet with the common output budget on
 ``resp_o`` and ``word_o`` (the aligner still with the 40 fF load). The
 arrival unit, whose column output changed, was not synthesized again.
 
@@ -1067,8 +1073,9 @@ the slow corner, of ``make synth`` for the whole top and of
        drain, so it needs the cycle of the row above as well.
    * - ``dsn_syndrome_store``
      - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
-     - STORE3_WNS on this tree with the common budgets and a fan-out limit of
-       16; -129 and -27 (between registers) with an update input register
+     - -328 on this tree with the common budgets and a fan-out limit of 16
+       (layout estimate +10); -129 and -27 (between registers) with an
+       update input register
      - The two merges and the placement into the queue array take about two
        thirds of a cycle behind the port. An input register closes the port
        but costs a cycle per drain, which the directed overrun case of the
