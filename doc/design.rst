@@ -187,9 +187,12 @@ and updates to the same entry are XOR-merged on the way.
 Arrival row syndromes are mapped to their slots as they come in and land in
 the store one cycle later. The decode core passes the block completion to
 the scheduler one cycle late as well, so a set is never issued before its
-last row is in. Inside a lane, the updates of one cycle that hit the same
-entry are merged first, so that every entry takes at most one of them and an
-OR replaces the XOR of each source. Each set of a lane has its own clock
+last row is in. The column half of the next set reaches the store one cycle
+after the completion, because the scheduler maps it to a slot from the
+completion, which it registers on the way in (see Unit borders). Inside a
+lane, the updates of one cycle that hit the same entry are merged first, so
+that every entry takes at most one of them and an OR replaces the XOR of
+each source. Each set of a lane has its own clock
 gate, opened only in a cycle that writes the set, and each queue gates the
 clock of its array in cycles without input. The state of a set that takes no
 write therefore holds without clock edges, and the result is the same as
@@ -248,6 +251,64 @@ The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots
 from constant tables after moving the polynomial to a normal form, so there
 is no Chien sweep.
+
+Unit borders
+------------
+
+The aligner, the arrival unit, the scheduler, the store, the component
+decoders and the window memory are each synthesized and laid out alone, so a
+signal between two of them should leave a register and meet little logic on
+the far side before its next one. The borders below are registered that way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Border
+     - Signals
+     - Driver side
+     - Receiving side
+   * - Aligner to scheduler
+     - ``word_i`` framing fields (valid, flush, address, word and frame
+       index, lock, mode)
+     - Output registers of the aligner
+     - Input register ``word_q`` of the scheduler
+   * - Arrival unit to scheduler
+     - Column event (valid and block tag of a column load)
+     - ``complete_o`` registers of the arrival unit
+     - Decode core register ``complete_q`` and the scheduler's input
+       register ``col_event_q``
+   * - Arrival unit to store
+     - ``col_load_o`` column states
+     - Accumulator and a buffer select registered a cycle after the
+       completion
+     - Slot write of the column load
+
+The scheduler takes the framing fields of the word a cycle late, so all its
+period and block times run one cycle behind the line. Every comparison it
+makes is between two of its own times, so freezing, row flags and
+protection come out as the specification gives them. The one fixed time is
+the end of issue at *s* + T_ISSUE, which the sequencer reaches
+``WORD_DELAY`` cycles earlier by its own count, so every flip still lands by
+*s* + T_SCHED. Against the window memory's departures, though, the row
+flags of a block now go out F_LEAD − 1 cycles ahead of its first word, one
+cycle later than before. The column states are delayed in the arrival unit rather than
+in the store, where the accumulator holds them anyway until its next block
+starts.
+
+The other borders of the decode core still carry logic on both sides in one
+cycle. The crossing updates go from the router's registers straight into
+the store's merges, and the decoders' responses straight into the vetoes and
+the router's pick. An input register on either adds a cycle to every drain
+between dependent sets. Both were tried, the update register alone and
+with the response register, and either way the core bench's directed
+overrun case failed: the period after the held one still issued at *s* +
+T_ISSUE and overran, where the design without them recovers in that period.
+The issue decision of the sequencer selects the store's read entry, and the
+read state passes through the scheduler into the decoders' input registers.
+The nonzero flags of the store reach the sequencer's budget and skip logic
+through an OR over the lanes. The column slot, the slot clear and the
+column valid leave the scheduler's period logic unregistered. Cutting these
+changes the issue timing of every group and is not done yet.
 
 Pass order
 ----------

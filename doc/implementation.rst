@@ -41,103 +41,86 @@ no ``test_mode_i``, so that exception is set only where the port exists.
 Border budgets
 ~~~~~~~~~~~~~~
 
-The syndrome store and the scheduler are far too large to be laid out with
-their neighbours, and alone each of them missed the common third of a cycle
-on an input. On those borders a unit laid out alone takes its budgets from
-the timing of the whole top instead. We time each side in its own unit
-netlist (the ports section of ``make synth-unit-NAME``): the driver's arrival
-at its output and the receiver's path from its input to a register, setup
-included. What is left of 3,065 ps (the period less the setup uncertainty) is
-split evenly, so the receiver's input delay and the driver's output delay add
-up to 3,065 ps and the two units alone cover the whole path at the top. The
-driver keeps its tighter output budget whenever it is laid out. The minimum
-delays stay as above. ``syn/constraints.sdc`` sets the budgets by unit name:
+Every unit takes the common budgets at every port. Until this release the
+scheduler's ``resp_i``, ``word_i`` and ``col_load_i`` and the store's
+``upd_i``, ``arriving_slot_i`` and ``col_slot_i`` had budgets taken from the
+whole top, because the receiving unit spent about two thirds of a cycle
+behind each of them (2,079 ps from ``word_i`` and 2,090 ps from
+``col_load_i`` into the scheduler's row flags, 2,239 ps from ``resp_i`` into
+the router, 2,234 ps from ``upd_i`` into the store queues). ``word_i`` and
+the tag of ``col_load_i`` now end in an input register of the scheduler (see
+Unit borders in ``design.rst``). The input registers on ``resp_i`` and
+``upd_i`` that we tried are not in the tree, because each adds a cycle to
+every drain and the core bench's directed overrun case then fails. The
+budgets are gone on every port, and so is the zero clock latency that the
+two units took for their long input paths.
+The table below shows what each border takes on either side.
 
 .. list-table::
    :header-rows: 1
 
    * - Border (driver to receiver)
-     - Driver arrival (ps)
-     - Receiver path (ps)
-     - Left at the top (ps)
-     - Input delay (ps)
-     - Output delay (ps)
-   * - ``dsn_bch_decoder`` ``resp_o`` to scheduler ``resp_i``
-     - 98
-     - 2,239
-     - 728
-     - 462
-     - 2,603
-   * - scheduler ``upd_o`` to store ``upd_i``
-     - 99
-     - 2,234
-     - 732
-     - 465
-     - 2,600
-   * - scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
-     - 110
-     - 2,108
-     - 847
-     - 534
-     - 2,531
-   * - ``dsn_rx_aligner`` ``word_o`` to scheduler ``word_i``
-     - 134
-     - 2,079
-     - 852
-     - 560
-     - 2,505
-   * - ``dsn_sc_arrival`` ``col_load_o`` to scheduler ``col_load_i``
-     - 443
-     - 2,090
-     - 532
-     - 709
-     - 2,356
-   * - scheduler ``col_slot_o`` to store ``col_slot_i``
-     - 1,880
-     - 906
-     - 279
-     - 2,019
-     - 1,046
+     - Driver side
+     - Receiving side (ps)
+   * - Aligner ``word_o`` to scheduler ``word_i``
+     - output registers
+     - 92, into ``word_q``
+   * - Arrival unit ``complete_o`` to scheduler ``col_load_i``
+     - ``complete_o`` registers, ``complete_q`` of the decode core
+     - 30, into ``col_event_q``
+   * - Decoder ``resp_o`` to scheduler ``resp_i``
+     - output registers
+     - 2,285, through the vetoes into the router's pick
+   * - Scheduler ``upd_o`` to store ``upd_i``
+     - router registers
+     - 2,362, through the merges into the queues
+   * - Scheduler ``arriving_slot_o`` to store ``arriving_slot_i``
+     - slot register
+     - 1,985, into the arriving-set queues
+   * - Store ``group_nonzero_o`` to scheduler ``group_nonzero_i``
+     - OR of the lanes' nonzero flags
+     - 2,133, the popcount into ``u_issue.budget_q``
+   * - Store ``slot_busy_o`` to scheduler ``slot_busy_i``
+     - 400, an OR of the queue flags
+     - 844, into the sequencer
+   * - Scheduler ``read_slot_o`` to store ``read_slot_i``
+     - 720 after ``u_issue.order_q``
+     - 710, through the read multiplexer to ``read_state_o``
+   * - Store ``read_state_o`` to scheduler ``read_state_i``
+     - read multiplexer
+     - 23, wired through to ``req_o`` and the decoders' input registers
+   * - Scheduler ``col_slot_o`` to store ``col_slot_i``
+     - 1,846 after ``word_q``
+     - 784, into the lanes' stale flags
+   * - Scheduler ``own_o`` to store ``own_i``
+     - veto registers
+     - 1,509, into the lane states
+   * - Scheduler ``clear_valid_o`` to store ``clear_valid_i``
+     - 1,508 after ``word_q``
+     - 1,491, into the lanes and the arriving rows
 
-The first two rows come from the runs of each unit with the common budgets.
-The next three borders only missed once the first two had their budgets,
-so their receiver paths come from that second run. Every other port keeps
-the common budget.
+The receiving side is what the unit alone spends after the port, taken
+from the ports section of ``make synth-unit-NAME`` on this tree as the cycle
+less the setup uncertainty, the input budget and the port's worst slack
+(and the output budget too for the read path, which runs through to an
+output), and the driver side likewise from the output's slack. A third of
+the cycle is about 1,040 ps. The responses, the crossing updates and the
+arriving slot, the nonzero flags, the read path, the column slot, the own
+clears and the slot clear still run through more logic than that on one
+side, and their cuts are proposed under Failing paths. The store also
+takes a fan-out limit of 16 (``set_max_fanout``), which has synthesis build
+the buffer trees of its merge and placement nets so that the reported slack
+counts them.
 
-The column slot is the one border whose driver arrival is late, because
-``col_slot_o`` is worked out in the cycle from ``word_i`` and ``col_load_i``
-(the position logic of ``dsn_sched_period``). Both units alone met it, the
-scheduler with +154 ps and the store with +1,128 ps under the common
-budgets, but the whole top missed on it (see Synthesis). With the common
-budget the store saw the slot arrive at 1,031 ps and left its lane decode
-unbuffered. Its driver arrival and receiver path come from the unit runs on
-commit f2c6353. The ``col_valid`` port keeps the common budget, because it
-is a copy of ``col_load_i.valid`` and leaves the scheduler early.
-
-The aligner's ``word_o`` is the one border where the net itself costs a
-large share of the path. At the whole top the aligner drives the frame-number
+At the whole top the aligner drives the frame-number
 bits of ``word_o`` with an INVx1 that has 44 loads in the units that take
 the word (39.6 fF), and the scheduler's first gate sees a slew of 563 ps. Alone, the aligner's output
 drives nothing and the scheduler's input switches at once. We therefore give
 the aligner a load of 40 fF on every ``word_o`` bit and the scheduler a
 transition of 563 ps on every ``word_i`` bit (``set_load`` and
-``set_input_transition``). Both only tighten the units. The aligner alone
-then times ``word_o[8]`` at 355 ps with a slew of 572 ps, as the whole top
-does, and still has +205 ps against its output budget, so synthesis has no
-reason to size the driver up. A transition limit on the aligner does not
-help either, because synthesis counts an output's load behind the buffer
-that layout puts at the port. A run with a limit of 150 ps gave the same
-driver. The aligner has not been laid out again with this load.
-
-The synthesis tool aims at its own estimate of the layout, not at the
-reported slack, and that estimate starts every input path early by the depth
-of the clock tree it expects (270 to 280 ps in these two units). Our inputs
-are counted from a register's clock pin and get no such head start. With the
-budgets alone, the tool spent each gain on area and the reported slack
-missed on the next input (see Results). The store and the scheduler are
-therefore given a clock latency of zero, which takes the tree out of the
-estimate. Once the tree is built the flow times it as it is, so the layout
-does not change.
+``set_input_transition``). Both only tighten the units. With the input
+register, the word now reaches a register in the scheduler directly, so
+the slew costs only that one gate.
 
 Synthesis
 ---------
@@ -222,8 +205,8 @@ the full size neither fits in the time we have for a layout run: the
 scheduler's layout was stopped after 39 minutes at the start of the resizing
 after global placement, which alone took 33 minutes and 5.2 GB (see What was
 not run), and the store is half as large again. Alone at the full size the
-store misses by 113 ps on ``upd_i`` and the scheduler by 63 ps on ``word_i``
-in the reported slack (see Results). These two units are
+store misses by 129 ps after its update input register and the scheduler by
+251 ps on ``resp_i`` in the reported slack (see Results). These two units are
 therefore laid out at the formal size of the specification
 (``DSN_CFG_FORMAL``: 16 x 16 blocks, GF(2^5), t = 2, four lanes), the size
 that the specification already defines for the proofs of the decode core.
@@ -234,10 +217,11 @@ holds one instance of the unit with the parameters that
 ``dsn_sc_decode_core`` gives it at that size, and its ports have the unit's
 names and the types of that size (``rtl/dsn_formal_pkg.sv``, which the
 formal wrappers of ``dv/formal`` share). It adds no
-logic. Because the port names are kept, the border budgets of
-``syn/constraints.sdc`` apply to the wrappers as they stand. These budgets
-are the figures of the full-size units, and we keep them because they are
-what the units must meet in the product. Synthesis and the reference of
+logic. Because the port names are kept, the constraints of
+``syn/constraints.sdc`` apply to the wrappers as they stand. The layouts of
+the two wrappers in the results below were made under the border budgets
+of the full-size units, which are now retired, and on the RTL before the
+borders were registered. Synthesis and the reference of
 ``make equiv`` read the wrappers from ``syn/formal/dsn_units_formal.f``, and
 ``make synth`` still builds both units at the full size.
 
@@ -704,6 +688,96 @@ block register ``complete_block_q``, where its worst paths to ``col_load_o``
 (16,324 bits) start. With the
 common budgets it had +471 ps on every figure.
 
+With the borders registered and the common budgets on every port, the
+changed units were synthesized again alone (``make synth-unit-NAME``, two
+threads for the store and the scheduler and one for the others, on a
+machine shared with other work at a load of 17 to 33):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, RTL
+     - Cells
+     - Registers
+     - Worst setup slack (ps)
+     - Worst path
+     - Layout estimate (ps)
+     - Wall time, peak memory
+   * - ``dsn_window_scheduler``, commit 47c62d1 (with a response register)
+     - 518,209
+     - 80,849
+     - -117 (total -336)
+     - ``group_nonzero_i`` into ``u_issue.budget_q``
+     - +12
+     - 18.4 min, 2.7 GB
+   * - ``dsn_window_scheduler``, this tree
+     - 519,920
+     - 79,689
+     - -251 (total -114,132)
+     - ``resp_i`` into ``u_route.pick_q``
+     - 0
+     - 21.7 min, 2.7 GB
+   * - ``dsn_syndrome_store``, commit 47c62d1 (update input register)
+     - 800,177
+     - 121,203
+     - -129 (total -18,322)
+     - ``upd_q`` to ``g_lane[4].u_near_queue.array_q``
+     - +36
+     - 13.5 min, 2.0 GB
+   * - ``dsn_syndrome_store``, commit cab121c (update input register,
+       fan-out limit of 16)
+     - 885,867
+     - 121,208
+     - -48 (total -15,339)
+     - ``read_entry_i`` to ``read_state_o``, then ``upd_q`` to
+       ``g_lane[4].u_lane.state_q`` (-27)
+     - +303
+     - 18.6 min, 2.1 GB
+   * - ``dsn_syndrome_store``, this tree (fan-out limit of 16)
+     - 881,750
+     - 118,576
+     - -328 (total -514,499)
+     - ``upd_i`` to ``g_lane[3].u_arriving_queue.array_q``
+     - +10
+     - 12.6 min, 2.1 GB
+   * - ``dsn_bch_decoder``, this tree
+     - 12,519
+     - 628
+     - +1,209
+     - ``g_t3.u_locator`` between registers
+     - +1,240
+     - 53 s, 0.1 GB
+   * - ``dsn_rx_aligner``, this tree
+     - 21,936
+     - 5,833
+     - +969
+     - ``u_match.match_o`` to ``candidate`` between registers
+     - +984
+     - 53 s, 0.2 GB
+
+The first scheduler run had a register on ``resp_i`` as well. With it, the
+sequencer took two more cycles per drain (the response and the store's
+update register), and the core bench's directed overrun case failed: the
+period after the held one still issued at *s* + T_ISSUE and overran. The
+register was therefore taken out again, and ``resp_i`` misses by 251 ps
+alone. In both runs the scheduler's row flags, which took 2,079 ps behind
+``word_i`` before, are register to register from ``word_q`` (+137 ps and
++32 ps), and ``word_i`` and ``col_load_i`` meet with +1,942 ps and
++2,004 ps. With its update input register the store's ``upd_i`` and
+``arriving_slot_i`` met with +2,004 ps, and its worst path moved to the
+merge and placement after the register, which took a whole cycle in the
+reported slack (nets of 28 to 43 loads on x1 cells, slews up to 527 ps) and
+met in the layout estimate. The fan-out limit took that path from -129 ps
+to -27 ps. The register was taken out again for the overrun case, like the
+response register (see Unit borders in ``design.rst``), and the store of
+this tree misses by 328 ps from ``upd_i`` into its arriving-set queues with
+the fan-out limit. It was not run without the limit on this RTL, so what
+the limit does there is not known (the store of commit 9a5beb8 missed by
+200 ps there under the common budgets, with the clock latency of that
+time). The decoder and the aligner meet with the common output budget on
+``resp_o`` and ``word_o`` (the aligner still with the 40 fF load). The
+arrival unit, whose column output changed, was not synthesized again.
+
 The store and the scheduler were synthesized four times on the way to the
 border budgets, each run with ``make synth-unit-NAME`` at two threads on the
 shared machine. The worst path is named with its slack:
@@ -977,35 +1051,41 @@ the slow corner, of ``make synth`` for the whole top and of
      - Proposed RTL change
    * - ``dsn_window_scheduler``
      - ``resp_i`` to ``u_route.buffer_q`` and ``u_route.pick_q`` (alone)
-     - -205 with the common budgets, +94 with the border budgets
-     - Closed by the border budgets (see Constraints), with no change in the
-       RTL. With the common 1,031 ps the path misses in front of the full
-       ranks of an arriving group (pairwise lane compares and a popcount of
-       up to 47 bits) and the write into the 32 buffer entries. Should the
-       common budget be wanted again, keep groups unranked in the buffer and
-       rank the buffer head when it is loaded, and compare the raw lane bits
-       of each pair of flips for each pair of halves beside the half
-       compares.
+     - -251 with the common budgets on this tree (-205 on an earlier RTL,
+       +94 with the border budgets that are now retired)
+     - A register on ``resp_i`` closes it (+2,004 ps), but it adds a cycle
+       to every drain, and together with the store's update register the
+       core bench's directed overrun case then overran in the period after
+       the held one. We propose to take the cycle back inside the component
+       decoder, which has +1,209 ps between registers alone, by merging two
+       of its ten stages, so that the register in the scheduler keeps
+       ``BCH_LATENCY`` + 1 at ten cycles and the schedule as it is. The
+       earlier proposal (rank the buffer head when it is loaded) would
+       shorten the path without a register but keep the border unregistered.
+   * - ``dsn_window_scheduler``
+     - ``group_nonzero_i`` to ``u_issue.budget_q`` (alone)
+     - -99 on this tree, -117 with the response register
+     - The popcount of each slot's nonzero groups (about 1,070 ps) runs
+       behind the port. Count the groups in the store from its lane flags
+       and register the counts there, and let the sequencer wait SETTLE = 2
+       cycles after the last update of a set, so that it never reads the
+       count of flags that are still changing. That costs one more cycle per
+       drain, so it needs the cycle of the row above as well.
    * - ``dsn_syndrome_store``
      - ``upd_i`` to ``g_lane[].u_near_queue.array_q`` (alone)
-     - -200 with the common budgets, -158 with the border budgets (layout
-       estimate +25)
-     - The input budget in front of the two merges and the placement into
-       the queue array. With its border budget of 465 ps the path still
-       misses in the reported slack, through nets of up to 71 loads that the
-       synthesis tool leaves to layout. At the top ``upd_i`` comes from the router's output
-       register and the path does not fail. To close it at the unit too,
-       register the placed items with their places and write enables, write
-       the banks from that stage in the next cycle, and let the head read take
-       an item from the stage until it is in the array. About 900 ps of the
-       path lie in the bank choice after the placement, which this cut takes
-       off and a register on the bank items would not. A trial of this cut,
-       not adopted because it has not been simulated, gave -175 ps in
-       ``make synth-unit-dsn_syndrome_store``. The worst path then ran from
-       ``upd_i`` through the merges and the room check into the
-       ``lane_ready_o`` register, and register to register fell from +508 ps to
-       +241 ps through the head read, so the room check needs a cut of its
-       own as well.
+     - -328 on this tree with the common budgets and a fan-out limit of 16
+       (layout estimate +10); -129 and -27 (between registers) with an
+       update input register
+     - The two merges and the placement into the queue array take about two
+       thirds of a cycle behind the port. An input register closes the port
+       but costs a cycle per drain, which the directed overrun case of the
+       core bench does not survive. We propose to register the placed items
+       with their places and write enables and write the banks from that
+       stage in the next cycle, with the head read taking an item from the
+       stage until it is in the array (the cut described before, which gave
+       -175 ps on an earlier RTL, with its room check still to cut), so that
+       the update lands no later than now. An input register needs a cycle
+       won back elsewhere in the drain.
 
 The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
 by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
@@ -1621,10 +1701,13 @@ What was not run
   between two netlist units on different clocks would not show there.
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
-- The whole top was not assembled again (``make synth``) from the netlists
-  of the store, the scheduler, the decoder, the aligner and the arrival unit
-  made with the border budgets, so its figures above are those of the
-  common budgets.
+- The whole top was not assembled again (``make synth``, ``make
+  synth-lite``) on the RTL with registered borders, and the arrival unit,
+  whose column output now leaves a cycle after the completion, was neither
+  synthesized nor laid out again. The whole-top figures above are of
+  commit 632ea35 and its per-port budgets, and no unit's layout or
+  gate-level run is of the present RTL of the store, the scheduler, the
+  arrival unit or the decode core.
 - The syndrome store and the scheduler were laid out at the formal size
   only (see Reduced sizes). A layout of the scheduler
   at full size, on the netlist that meets alone, was started
