@@ -210,7 +210,7 @@ package dsn_fec_pkg;
     return (5 * block_words(cfg) + win_rows(cfg) - 1) / win_rows(cfg) * win_rows(cfg);
   endfunction
 
-  // Queues of the decode core, the same at every size
+  // Queues of the decode core
   function automatic int unsigned upd_ports(dsn_cfg_t cfg);
     return 4;
   endfunction
@@ -219,8 +219,10 @@ package dsn_fec_pkg;
     return 16;
   endfunction
 
+  // A lane of the arriving set has groups_per_set targets. The full size keeps a place for
+  // each of its 32, and the formal size takes 16, the least that the queue accepts.
   function automatic int unsigned arriving_depth(dsn_cfg_t cfg);
-    return 32;
+    return (groups_per_set(cfg) > 16) ? 32 : 16;
   endfunction
 
   function automatic int unsigned outstanding(dsn_cfg_t cfg);
