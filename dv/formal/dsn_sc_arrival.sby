@@ -1,0 +1,38 @@
+[tasks]
+sums_formal induction
+sums_pdr pdr
+sums_cover cover
+
+[options]
+induction: mode prove
+induction: depth 6
+pdr: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+induction: smtbmc bitwuzla
+pdr: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top dsn_sc_arrival_props dsn_fec_pkg.sv dsn_gf_tables_pkg.sv dsn_bch_gf_pkg.sv dsn_sc_seg_pkg.sv dsn_sched_pkg.sv dsn_formal_pkg.sv dsn_link_pkg.sv dsn_border_arrival_window.sv dsn_border_arrival_store.sv dsn_sc_seg_syndrome.sv dsn_sc_arrival.sv dsn_sc_arrival_props.sv \
+induction: -G INVARIANTS=1
+pdr: -G INVARIANTS=0
+cover: -G INVARIANTS=0
+prep -top dsn_sc_arrival_props
+
+[files]
+rtl/dsn_fec_pkg.sv
+rtl/dsn_gf_tables_pkg.sv
+rtl/dsn_bch_gf_pkg.sv
+rtl/dsn_sc_seg_pkg.sv
+rtl/dsn_sched_pkg.sv
+rtl/dsn_formal_pkg.sv
+dv/formal/links/dsn_link_pkg.sv
+dv/formal/links/dsn_link_defs.svh
+dv/formal/links/dsn_border_arrival_window.sv
+dv/formal/links/dsn_border_arrival_store.sv
+rtl/dsn_sc_seg_syndrome.sv
+rtl/dsn_sc_arrival.sv
+dv/formal/dsn_sc_arrival_props.sv
