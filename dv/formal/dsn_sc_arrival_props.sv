@@ -1,7 +1,7 @@
 // Arrival unit at the formal size, with its link of the stored-syndrome invariant. We follow
 // the words it takes in with our own GF(2^5) arithmetic: every counted word gives the row
-// half of its row, and a block whose 16 words came in order from its row 0 gives the column
-// half of the next set. The unit must send exactly these, four cycles after the words.
+// half of its row, and a block whose 16 words came in order from its row 0, with no flush
+// after it, gives the column half of the next set. The unit must send exactly these, four cycles after the words.
 module dsn_sc_arrival_props #(
     // Invariants for an induction, left out of a bounded or cover run
     parameter bit INVARIANTS = 1'b1
@@ -181,7 +181,7 @@ module dsn_sc_arrival_props #(
   end
 
   // Chain of the block in progress: its words so far came in order from row 0, all counted
-  // and with no flush after row 0. A word follows the last valid word when it is the next
+  // and with no flush after row 0 (a flush with row 0 itself starts the chain). A word follows the last valid word when it is the next
   // word of the same frame, or word 0 of the next frame after the last word of a frame.
   taken_t               word_late;
   logic                 last_seen;
@@ -204,13 +204,17 @@ module dsn_sc_arrival_props #(
     end
     chain_next   = chain;
     columns_next = columns;
+    // A flush ends the chain even without a word
+    if (word_late.flush) begin
+      chain_next = 1'b0;
+    end
     if (word_late.valid) begin
       if (!word_late.counts) begin
         chain_next = 1'b0;
       end else if (word_late.index == '0) begin
         chain_next   = 1'b1;
         columns_next = '0;
-      end else if (!last_seen || !follows || word_late.flush) begin
+      end else if (!last_seen || !follows) begin
         chain_next = 1'b0;
       end
       for (int unsigned row = 0; row < BLOCK; row++) begin

@@ -7,7 +7,11 @@ module dsn_border_arrival_store
     parameter type row_syn_t = dsn_fec_pkg::row_syn_t,
     parameter type col_load_t = dsn_fec_pkg::col_load_t,
     parameter type blk_event_t = dsn_fec_pkg::blk_event_t,
-    parameter int unsigned ROLE = LINK_SIM
+    parameter int unsigned ROLE = LINK_SIM,
+    // Row inputs in use, one for each parity lane of a word
+    parameter int unsigned ROW_INPUTS = dsn_sc_seg_pkg::sc_lanes(CFG),
+    // Cycles from the completion to its column load
+    parameter int unsigned LOAD_LAG = 0
 ) (
     input logic                          clk,
     // The concurrent forms sample the reset in disable iff
@@ -26,9 +30,8 @@ module dsn_border_arrival_store
 
   localparam bit FORWARD = forward_checked(ROLE);
   localparam int unsigned LANE_W = $clog2(CFG.lanes);
-  localparam int unsigned ROW_INPUTS = dsn_sc_seg_pkg::sc_lanes(CFG);
 
-  // Row inputs in use: one per parity lane of a word
+  // Row inputs in use
   logic rows_used;
 
   always_comb begin
@@ -56,6 +59,21 @@ module dsn_border_arrival_store
 
   `DSN_BORDER_PROP(rows_used, FORWARD, rows_used)
   `DSN_BORDER_PROP(rows_fit, FORWARD, rows_fit)
-  `DSN_BORDER_PROP(load_with_complete, FORWARD, col_load.valid == complete.valid)
+  // Completions of the last LOAD_LAG cycles
+  logic [LOAD_LAG:0] completed;
+
+  assign completed[0] = complete.valid;
+
+  for (genvar age = 1; age <= LOAD_LAG; age++) begin : g_lag
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        completed[age] <= 1'b0;
+      end else begin
+        completed[age] <= completed[age-1];
+      end
+    end
+  end
+
+  `DSN_BORDER_PROP(load_with_complete, FORWARD, col_load.valid == completed[LOAD_LAG])
 
 endmodule

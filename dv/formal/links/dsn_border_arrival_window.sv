@@ -12,7 +12,7 @@ module dsn_border_arrival_window
     // verilator lint_off SYNCASYNCNET
     input logic     rst_n,
     // verilator lint_on SYNCASYNCNET
-    // Data, indices and mode are the words themselves and carry no promise here
+    // Data, indices, mode and the flush are the words themselves and carry no promise here
     // verilator lint_off UNUSEDSIGNAL
     input rx_word_t word,
     // verilator lint_on UNUSEDSIGNAL
@@ -44,6 +44,5 @@ module dsn_border_arrival_window
 
   `DSN_BORDER_PROP(addr_next, CHECKED, !word.valid || word.addr == next_addr)
   `DSN_BORDER_PROP(valid_ahead, CHECKED, word.valid == ahead_q[1])
-  `DSN_BORDER_PROP(flush_valid, CHECKED, !word.flush || word.valid)
 
 endmodule
