@@ -262,13 +262,13 @@ module dsn_store_queue #(
   assign level_o = level_q;
 
 `ifndef SYNTHESIS
-  function automatic logic [PORTS-1:0] push_valid_mask();
-    logic [PORTS-1:0] mask;
+  // A signal, not a function of push_i, so that the assertion samples it with the others
+  logic [PORTS-1:0] assert_push_valid;
+  always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      mask[port] = push_i[port].valid;
+      assert_push_valid[port] = push_i[port].valid;
     end
-    return mask;
-  endfunction
+  end
 
   logic [LEVEL_W-1:0] assert_slot_sum;
   always_comb begin
@@ -291,7 +291,7 @@ module dsn_store_queue #(
 
   bypass_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bypass == assert_first_push && (push_valid_mask() & ~offer_i) == '0);
+      bypass == assert_first_push && (assert_push_valid & ~offer_i) == '0);
 
   one_out_a :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
