@@ -1,25 +1,26 @@
 [tasks]
 sums_formal induction
-sums_pdr pdr
 sums_cover cover
+sums_bounded bounded
 
 [options]
 induction: mode prove
 induction: depth 6
-pdr: mode prove
 cover: mode cover
 cover: depth 24
+bounded: mode bmc
+bounded: depth 24
 
 [engines]
 induction: smtbmc bitwuzla
-pdr: abc pdr
 cover: smtbmc bitwuzla
+bounded: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top dsn_sc_arrival_props dsn_fec_pkg.sv dsn_gf_tables_pkg.sv dsn_bch_gf_pkg.sv dsn_sc_seg_pkg.sv dsn_sched_pkg.sv dsn_formal_pkg.sv dsn_link_pkg.sv dsn_border_arrival_window.sv dsn_border_arrival_store.sv dsn_sc_seg_syndrome.sv dsn_sc_arrival.sv dsn_sc_arrival_props.sv \
 induction: -G INVARIANTS=1
-pdr: -G INVARIANTS=0
 cover: -G INVARIANTS=0
+bounded: -G INVARIANTS=0
 prep -top dsn_sc_arrival_props
 
 [files]

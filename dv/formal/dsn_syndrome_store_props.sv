@@ -4,9 +4,14 @@
 // cleared. Whenever no update for its set is queued, the stored state must equal that sum.
 // The watched slot and component are free and fixed after reset, so this holds for all.
 module dsn_syndrome_store_props #(
-    parameter int unsigned QUEUE_DEPTH = 16,
-    // Arrival rows driven per cycle, the other inputs of the port stay idle
-    parameter int unsigned ROWS_DRIVEN = 2,
+    // Queue depths as the decode core builds them at this size
+    parameter int unsigned NEAR_DEPTH = dsn_fec_pkg::near_depth(dsn_fec_pkg::DSN_CFG_FORMAL),
+    parameter int unsigned ARRIVING_DEPTH = dsn_fec_pkg::arriving_depth(
+        dsn_fec_pkg::DSN_CFG_FORMAL
+    ),
+    // Arrival rows driven per cycle: one for each parity lane of a word, as the arrival unit
+    // promises at the border. The other inputs of the port stay idle.
+    parameter int unsigned ROWS_DRIVEN = dsn_sc_seg_pkg::sc_lanes(dsn_fec_pkg::DSN_CFG_FORMAL),
     // Queue invariants for an induction, left out of a bounded run
     parameter bit INVARIANTS = 1'b1,
     // Watched slot and component for the proof, or -1 to leave them free
@@ -88,17 +93,23 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     state_t             value;
   } upd_t;
 
-  row_t [ARRIVAL_ROWS-1:0]                   rows;
-  col_t                                      col_load;
-  upd_t [       LANES-1:0]                   own;
-  upd_t [       LANES-1:0][   UPD_PORTS-1:0] upd;
-  logic [       LANES-1:0][  STATE_BITS-1:0] read_state;
-  logic [       SLOTS-1:0][      GROUPS-1:0] group_nonzero;
-  logic [       SLOTS-1:0][      GROUPS-1:0] group_active;
-  logic [       SLOTS-1:0][LANES*GROUPS-1:0] comp_nonzero;
-  logic                                      queues_empty;
-  logic [      LANE_W-1:0]                   watch_lane;
-  logic [     GROUP_W-1:0]                   watch_entry;
+  typedef struct packed {
+    logic valid;
+    tag_t block;
+  } event_t;
+
+  row_t   [ARRIVAL_ROWS-1:0]                   rows;
+  col_t                                        col_load;
+  event_t                                      complete;
+  upd_t   [       LANES-1:0]                   own;
+  upd_t   [       LANES-1:0][   UPD_PORTS-1:0] upd;
+  logic   [       LANES-1:0][  STATE_BITS-1:0] read_state;
+  logic   [       SLOTS-1:0][      GROUPS-1:0] group_nonzero;
+  logic   [       SLOTS-1:0][      GROUPS-1:0] group_active;
+  logic   [       SLOTS-1:0][LANES*GROUPS-1:0] comp_nonzero;
+  logic                                        queues_empty;
+  logic   [      LANE_W-1:0]                   watch_lane;
+  logic   [     GROUP_W-1:0]                   watch_entry;
 
   assign watch_lane  = watch_comp_i[LANE_W-1:0];
   assign watch_entry = watch_comp_i[ROW_W-1:LANE_W];
@@ -122,6 +133,8 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     col_load       = '0;
     col_load.valid = col_valid_i;
     col_load.state = col_state_i;
+    complete       = '0;
+    complete.valid = col_valid_i;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       own[lane].valid = own_valid_i[lane] && lane_driven(lane);
       own[lane].slot  = own_slot_i[lane];
@@ -138,8 +151,8 @@ dsn_fec_pkg::DSN_CFG_FORMAL
 
   dsn_syndrome_store #(
       .CFG           (CFG),
-      .NEAR_DEPTH    (QUEUE_DEPTH),
-      .ARRIVING_DEPTH(QUEUE_DEPTH),
+      .NEAR_DEPTH    (NEAR_DEPTH),
+      .ARRIVING_DEPTH(ARRIVING_DEPTH),
       .row_syn_t     (row_t),
       .col_load_t    (col_t),
       .upd_t         (upd_t)
@@ -168,6 +181,43 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       .comp_nonzero_o (comp_nonzero),
       .slot_busy_o    (slot_busy_o),
       .queues_empty_o (queues_empty)
+  );
+
+  // What the arrival unit and the scheduler promise the store, from the border checkers that
+  // their own proofs assert
+  dsn_border_arrival_store #(
+      .CFG        (CFG),
+      .row_syn_t  (row_t),
+      .col_load_t (col_t),
+      .blk_event_t(event_t),
+      .ROLE       (dsn_link_pkg::LINK_RECEIVER),
+      .ROW_INPUTS (ROWS_DRIVEN)
+  ) u_arrival_border (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .row_syn (rows),
+      .col_load(col_load),
+      .complete(complete)
+  );
+
+  dsn_border_sched_store #(
+      .CFG  (CFG),
+      .upd_t(upd_t),
+      .ROLE (dsn_link_pkg::LINK_RECEIVER)
+  ) u_sched_border (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tag_slot     (tag_slot_i),
+      .tag_mapped   (tag_mapped_i),
+      .col_valid    (col_valid_i),
+      .col_slot     (col_slot_i),
+      .clear_valid  (clear_valid_i),
+      .clear_slot   (clear_slot_i),
+      .own          (own),
+      .upd          (upd),
+      .arriving_slot(arriving_slot_i),
+      .lane_ready   (lane_ready_o),
+      .slot_busy    (slot_busy_o)
   );
 
   function automatic logic watched(upd_t item);
@@ -234,6 +284,9 @@ dsn_fec_pkg::DSN_CFG_FORMAL
   assign flags_ok  = comp_nonzero[watch_slot_i][watch_comp_i] == (stored != '0);
 
 `ifdef FORMAL
+  // Set once the single nonzero write to the watched component has come
+  logic marked;
+
   // The gate model clocks every flop on each cycle, so the flops behind a gate must only
   // change in cycles that open the real one. With a fixed target only its lane is checked,
   // because the others cannot reach it.
@@ -266,138 +319,159 @@ dsn_fec_pkg::DSN_CFG_FORMAL
   end
 
   if (INVARIANTS) begin : g_invariants
-    // Queue invariants of the watched lane that close the induction. They read the queues' own
-    // registers, so they belong to the proof only. Items sit from the head on, and the newest
-    // one waits in the tail register instead of the array.
-    localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
-    localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+    // The lane's two queues are proved on their own (dsn_store_queue_props): while a queue
+    // does not flag the watched set busy, it has popped everything pushed to the watched
+    // target. We take that as an assumption here and keep, instead of the queue contents, the
+    // XOR of what each queue of the watched lane took in and gave out for the target.
+    localparam int unsigned READY_MARGIN = 2;
 
-    typedef struct packed {
-      slot_t              slot;
-      logic [GROUP_W-1:0] entry;
-      state_t             value;
-    } item_t;
-
-    typedef item_t [QUEUE_DEPTH-1:0] queue_t;
-
-    typedef struct packed {
-      queue_t                        items;
-      item_t                         tail_item;
-      logic [PTR_W-1:0]              head;
-      logic [PTR_W-1:0]              tail;
-      logic [LEVEL_W-1:0]            level;
-      logic [SLOTS-1:0][LEVEL_W-1:0] counts;
-    } view_t;
-
-    function automatic item_t queue_item(view_t view, int unsigned offset);
-      if (LEVEL_W'(offset + 1) == view.level) begin
-        return view.tail_item;
-      end
-      return view.items[PTR_W'(view.head+PTR_W'(offset))];
-    endfunction
-
-    function automatic state_t queue_sum(view_t view);
+    function automatic state_t watched_sum(upd_t [UPD_PORTS-1:0] ports);
       state_t sum;
-      item_t  item;
       sum = '0;
-      for (int unsigned offset = 0; offset < QUEUE_DEPTH; offset++) begin
-        item = queue_item(view, offset);
-        if (LEVEL_W'(offset) < view.level && item.slot == watch_slot_i
-            && item.entry == dsn_sched_pkg::GROUP_W'(watch_entry)) begin
-          sum ^= state_t'(item.value);
-        end
+      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+        if (watched(ports[port])) sum ^= ports[port].value;
       end
       return sum;
     endfunction
 
-    // Pointers, level, live entries and the slot counts of one queue. Every slot's count is
-    // checked, not only the watched one, so that no count can wrap.
-    function automatic logic queue_ok(view_t view);
-      logic  [SLOTS-1:0][LEVEL_W-1:0] count;
-      logic                           legal;
-      item_t                          item;
-      count = '0;
-      legal = 1'b1;
-      for (int unsigned offset = 0; offset < QUEUE_DEPTH; offset++) begin
-        item = queue_item(view, offset);
-        if (LEVEL_W'(offset) < view.level) begin
-          legal &= item.slot < SLOT_W'(SLOTS);
-          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-            if (item.slot == SLOT_W'(slot)) count[slot] += 1'b1;
+    state_t [LANES-1:0] near_owed;
+    state_t [LANES-1:0] arriving_owed;
+    logic   [LANES-1:0] queue_terms_ok;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_queue
+      state_t                  near_in;
+      state_t                  near_out;
+      state_t                  arriving_in;
+      state_t                  arriving_out;
+      logic   [READY_MARGIN:0] near_room_seen;
+      logic   [READY_MARGIN:0] arriving_room_seen;
+      logic                    near_pushed;
+      logic                    arriving_pushed;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          near_in            <= '0;
+          near_out           <= '0;
+          arriving_in        <= '0;
+          arriving_out       <= '0;
+          near_room_seen     <= '0;
+          arriving_room_seen <= '0;
+        end else begin
+          near_in <= near_in ^ watched_sum(u_store.g_lane[lane].near_push);
+          near_out <= near_out ^ (watched(
+              u_store.g_lane[lane].near_pop
+          ) ? u_store.g_lane[lane].near_pop.value : '0);
+          arriving_in <= arriving_in ^ watched_sum(u_store.g_lane[lane].arriving_push);
+          arriving_out <= arriving_out ^ (watched(
+              u_store.g_lane[lane].arriving_pop
+          ) ? u_store.g_lane[lane].arriving_pop.value : '0);
+          near_room_seen <= {near_room_seen[READY_MARGIN-1:0], u_store.g_lane[lane].near_room};
+          arriving_room_seen <= {
+            arriving_room_seen[READY_MARGIN-1:0], u_store.g_lane[lane].arriving_room
+          };
+        end
+      end
+
+      always_comb begin
+        near_pushed     = 1'b0;
+        arriving_pushed = 1'b0;
+        for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+          near_pushed |= u_store.g_lane[lane].near_push[port].valid;
+          arriving_pushed |= u_store.g_lane[lane].arriving_push[port].valid;
+        end
+      end
+
+      assign near_owed[lane] = near_in ^ near_out;
+      assign arriving_owed[lane] = arriving_in ^ arriving_out;
+
+      // The queue proof pushes only within the margin of the queue's own registered room. The
+      // lane ready is the registered room of both queues, which ties the two histories.
+      logic ready_ties;
+
+      always_comb begin
+        ready_ties = !lane_ready_o[lane] || (near_room_seen[0] && arriving_room_seen[0]);
+        for (int unsigned age = 0; age < READY_MARGIN; age++) begin
+          if (u_sched_border.ready_history[lane][age]
+              && !(near_room_seen[age+1] && arriving_room_seen[age+1])) begin
+            ready_ties = 1'b0;
           end
         end
       end
-      return legal && view.counts == count
-          && PTR_W'(view.tail - view.head) == PTR_W'(view.level)
-          && 32'(view.level) <= QUEUE_DEPTH;
-    endfunction
 
-    // A ready seen d cycles ago leaves room for READY_MARGIN + 1 - d more cycles of full
-    // input, as the queue proof states it for one queue
-    localparam int unsigned READY_MARGIN = 2;
-    localparam int unsigned GROWTH = UPD_PORTS - 1;
-
-    logic [LANES-1:0][READY_MARGIN-1:0] seen_ready;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        seen_ready <= '0;
-      end else begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          seen_ready[lane] <= {seen_ready[lane][READY_MARGIN-2:0], lane_ready_o[lane]};
-        end
-      end
+      assign queue_terms_ok[lane] = ready_ties && (!near_pushed || near_room_seen != '0)
+          && (!arriving_pushed || arriving_room_seen != '0);
     end
 
-    function automatic logic margin_ok(logic ready, logic [READY_MARGIN-1:0] history,
-                                       logic [LEVEL_W-1:0] level);
-      logic fits;
-      fits = !ready || 32'(level) <= QUEUE_DEPTH - (READY_MARGIN + 1) * GROWTH;
-      for (int unsigned age = 0; age < READY_MARGIN; age++) begin
-        if (history[age] && 32'(level) > QUEUE_DEPTH - (READY_MARGIN - age) * GROWTH) begin
-          fits = 1'b0;
+    // Rows on their way into the lanes, as the wrapper adds them a cycle late
+    state_t landing;
+    logic   landing_ok;
+
+    always_comb begin
+      landing    = '0;
+      landing_ok = 1'b1;
+      for (int unsigned index = 0; index < ARRIVAL_ROWS; index++) begin
+        if (u_store.row_valid_q[index]) begin
+          if (index >= ROWS_DRIVEN || u_store.row_q[index].slot >= SLOT_W'(SLOTS)) begin
+            landing_ok = 1'b0;
+          end
+          if (u_store.row_q[index].slot == watch_slot_i
+              && u_store.row_q[index].row == watch_comp_i) begin
+            landing ^= u_store.row_q[index].state;
+          end
         end
       end
-      return fits;
-    endfunction
-
-    logic   [LANES-1:0] queues_ok;
-    state_t [LANES-1:0] queued;
-
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_view
-      view_t near;
-      view_t arriving;
-
-      always_comb begin
-        for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
-          near.items[index]     = u_store.g_lane[lane].u_near_queue.array_q[index];
-          arriving.items[index] = u_store.g_lane[lane].u_arriving_queue.array_q[index];
-        end
-        near.tail_item       = u_store.g_lane[lane].u_near_queue.tail_item_q;
-        near.head            = u_store.g_lane[lane].u_near_queue.head_q;
-        near.tail            = u_store.g_lane[lane].u_near_queue.tail_q;
-        near.level           = u_store.g_lane[lane].u_near_queue.level_q;
-        near.counts          = u_store.g_lane[lane].u_near_queue.slot_count_q;
-        arriving.tail_item   = u_store.g_lane[lane].u_arriving_queue.tail_item_q;
-        arriving.head        = u_store.g_lane[lane].u_arriving_queue.head_q;
-        arriving.tail        = u_store.g_lane[lane].u_arriving_queue.tail_q;
-        arriving.level       = u_store.g_lane[lane].u_arriving_queue.level_q;
-        arriving.counts      = u_store.g_lane[lane].u_arriving_queue.slot_count_q;
-      end
-
-      assign queued[lane] = queue_sum(near) ^ queue_sum(arriving);
-      assign queues_ok[lane] = queue_ok(near) && queue_ok(arriving)
-          && margin_ok(lane_ready_o[lane], seen_ready[lane], near.level)
-          && margin_ok(lane_ready_o[lane], seen_ready[lane], arriving.level);
     end
 
     always_comb begin
       if (rst_n) begin
-        queues_p : assert (queues_ok[watch_lane]);
+        if (!u_store.near_busy[watch_lane][watch_slot_i]) begin
+          near_idle_m : assume (near_owed[watch_lane] == '0);
+        end
+        if (!u_store.arriving_busy[watch_lane][watch_slot_i]) begin
+          arriving_idle_m : assume (arriving_owed[watch_lane] == '0);
+        end
+        queue_terms_p : assert (queue_terms_ok[watch_lane]);
+        landing_p : assert (landing_ok && landing == row_landing);
         if (reset_seen) begin
-          queued_p : assert ((stored ^ expected) == queued[watch_lane]);
+          owed_p :
+          assert ((stored ^ expected) == (near_owed[watch_lane] ^ arriving_owed[watch_lane]));
         end
       end
+    end
+  end
+
+  // Not vacuous: the watched component holds a value that waited in a queue, a nonzero row,
+  // and a lane that filled its queues past the ready level
+  logic [LANES-1:0] queued_pop;
+  logic             queued_seen;
+  logic             row_seen;
+  logic             ready_seen;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_cover
+    assign queued_pop[lane] = (watched(
+        u_store.g_lane[lane].near_pop
+    ) && u_store.g_lane[lane].near_pop.value != '0 && u_store.near_level[lane] != '0) || (watched(
+        u_store.g_lane[lane].arriving_pop
+    ) && u_store.g_lane[lane].arriving_pop.value != '0 && u_store.arriving_level[lane] != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_seen <= 1'b0;
+      row_seen    <= 1'b0;
+      ready_seen  <= 1'b0;
+    end else begin
+      if (queued_pop[watch_lane]) queued_seen <= 1'b1;
+      if (row_landing != '0) row_seen <= 1'b1;
+      if (lane_ready_o[watch_lane]) ready_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && reset_seen) begin
+      queued_c : cover (queued_seen && !slot_busy_o[watch_slot_i] && stored != '0);
+      row_c : cover (row_seen && !slot_busy_o[watch_slot_i] && stored != '0);
+      filled_c : cover (ready_seen && !lane_ready_o[watch_lane]);
     end
   end
 
@@ -414,7 +488,6 @@ dsn_fec_pkg::DSN_CFG_FORMAL
   // Only one write to the watched component ever carries a nonzero value. The store moves
   // and merges values by XOR alone and never branches on them, so by linearity this single
   // marked write stands for every value, and it keeps the solver clear of long parity chains.
-  logic                   marked;
   logic [ROWS_DRIVEN-1:0] row_marking;
   logic                   col_marking;
   logic                   own_marking;
@@ -450,21 +523,7 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     end
   end
 
-  // The scheduler may send updates up to two cycles after a lane last showed ready
-  logic [LANES-1:0][1:0] ready_history;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_history <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        ready_history[lane] <= {ready_history[lane][0], lane_ready_o[lane]};
-      end
-    end
-  end
-
-  // What the scheduler and the arrival unit promise the store. A lane takes one row of each
-  // block parity a cycle.
+  // The watched target stays fixed after reset
   always_comb begin
     if (first_cycle) begin
       assume (!rst_n);
@@ -477,38 +536,6 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     end
     if (WATCH_COMP >= 0) begin
       assume (watch_comp_i == ROW_W'(WATCH_COMP));
-    end
-    assume (arriving_slot_i < SLOT_W'(SLOTS));
-    for (int unsigned index = 0; index < ROWS_DRIVEN; index++) begin
-      for (int unsigned other = index + 1; other < ROWS_DRIVEN; other++) begin
-        if (row_valid_i[index] && row_valid_i[other]
-            && row_index_i[index][LANE_W-1:0] == row_index_i[other][LANE_W-1:0]) begin
-          assume (row_block_i[index][0] != row_block_i[other][0]);
-        end
-      end
-    end
-    if (col_valid_i) begin
-      assume (col_slot_i < SLOT_W'(SLOTS));
-    end
-    if (clear_valid_i) begin
-      assume (clear_slot_i < SLOT_W'(SLOTS));
-      assume (!slot_busy_o[clear_slot_i]);
-    end
-    for (int unsigned tag = 0; tag < TAGS; tag++) begin
-      if (tag_mapped_i[tag]) begin
-        assume (tag_slot_i[tag] < SLOT_W'(SLOTS));
-      end
-    end
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (own_valid_i[lane]) begin
-        assume (own_slot_i[lane] < SLOT_W'(SLOTS));
-      end
-      for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-        if (upd_valid_i[lane][port]) begin
-          assume (lane_ready_o[lane] || ready_history[lane] != '0);
-          assume (upd_slot_i[lane][port] < SLOT_W'(SLOTS));
-        end
-      end
     end
   end
 
