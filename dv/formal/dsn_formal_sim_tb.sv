@@ -175,11 +175,82 @@ module dsn_formal_sim_tb;
   dsn_sched_pkg::slot_t store_arriving_slot;
   dsn_sched_pkg::slot_t store_watch_slot;
   logic [STORE_ROW_W-1:0] store_watch_comp;
+  // Arrival unit at the formal size: a word stream with gaps, jumps, flushes and changes of
+  // lock and mode. Valid follows its announcement by two cycles, and every valid word takes
+  // the next window address, as the aligner gives them. A jump or a change of lock or mode
+  // comes with a flush, because the unit asserts that no block tag completes twice in a row
+  // without one (a_one_complete). The proof allows them without.
+  logic arrival_ahead;
+  logic [1:0] arrival_announced;
+  logic arrival_valid;
+  logic [dsn_formal_pkg::WORD_W-1:0] arrival_data;
+  logic [dsn_formal_pkg::ADDR_W-1:0] arrival_addr;
+  logic [dsn_formal_pkg::ADDR_W-1:0] arrival_next_addr;
+  logic [dsn_formal_pkg::INDEX_W-1:0] arrival_index;
+  logic [dsn_formal_pkg::FRAME_W-1:0] arrival_frame;
+  logic arrival_locked;
+  logic arrival_staircase;
+  logic arrival_flush;
+  int unsigned arrival_loads;
+
+  dsn_sc_arrival_props u_arrival (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .valid_i        (arrival_valid),
+      .arrival_ahead_i(arrival_ahead),
+      .data_i         (arrival_data),
+      .addr_i         (arrival_addr),
+      .word_index_i   (arrival_index),
+      .frame_index_i  (arrival_frame),
+      .mf_locked_i    (arrival_locked),
+      .staircase_i    (arrival_staircase),
+      .mode_unknown_i (1'b0),
+      .flush_i        (arrival_flush)
+  );
+
+  task automatic drive_arrival();
+    if (!rst_n) begin
+      arrival_ahead     = 1'b0;
+      arrival_announced = '0;
+      arrival_valid     = 1'b0;
+      arrival_next_addr = '0;
+      arrival_flush     = 1'b0;
+      return;
+    end
+    arrival_valid = arrival_announced[1];
+    arrival_ahead = $urandom_range(3) != 0;
+    arrival_announced = {arrival_announced[0], arrival_ahead};
+    arrival_data = dsn_formal_pkg::WORD_W'($urandom);
+    arrival_flush = $urandom_range(499) == 0;
+    if ($urandom_range(999) == 0) begin
+      arrival_locked = !arrival_locked;
+      arrival_flush  = 1'b1;
+    end
+    if ($urandom_range(999) == 0) begin
+      arrival_staircase = !arrival_staircase;
+      arrival_flush     = 1'b1;
+    end
+    if (arrival_valid) begin
+      arrival_addr = arrival_next_addr;
+      arrival_next_addr = (arrival_next_addr == dsn_formal_pkg::ADDR_W
+                           '(win_words(DSN_CFG_FORMAL) - 1)) ? '0 : arrival_next_addr + 1'b1;
+      if ($urandom_range(299) == 0) begin
+        arrival_index = dsn_formal_pkg::INDEX_W'($urandom);
+        arrival_frame = dsn_formal_pkg::FRAME_W'($urandom);
+        arrival_flush = 1'b1;
+      end else if (arrival_index == '1) begin
+        arrival_index = '0;
+        arrival_frame = arrival_frame + 1'b1;
+      end else begin
+        arrival_index = arrival_index + 1'b1;
+      end
+    end
+  endtask
+
   logic [STORE_LANES-1:0] store_lane_ready;
   logic [dsn_sched_pkg::SLOTS-1:0] store_slot_busy;
 
   dsn_syndrome_store_props #(
-      .QUEUE_DEPTH(16),
       .ROWS_DRIVEN(2)
   ) u_store (
       .clk            (clk),
@@ -280,10 +351,10 @@ module dsn_formal_sim_tb;
   // offered flips
   task automatic drive_route();
     route_valid = 32'(u_route.in_flight) + 1 < ROUTE_DEPTH && $urandom_range(2) == 0;
-    route_prev = $urandom_range(1) == 0 ? route_watch_slot
-        : dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
-    route_next = $urandom_range(1) == 0 ? route_watch_slot
-        : dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    route_prev = $urandom_range(1) == 0 ? route_watch_slot :
+        dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
+    route_next = $urandom_range(1) == 0 ? route_watch_slot :
+        dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
     route_slot = dsn_sched_pkg::slot_t'($urandom_range(dsn_sched_pkg::SLOTS - 1));
     route_has_prev = $urandom_range(7) != 0 && route_prev != route_slot;
     route_has_next = $urandom_range(7) != 0 && route_next != route_slot;
@@ -293,7 +364,7 @@ module dsn_formal_sim_tb;
       picked = pick_positions(2 * ROUTE_BLOCK);
       for (int unsigned flip = 0; flip < ROUTE_FLIPS; flip++) begin
         route_position[lane][flip] = picked[flip];
-        route_offered[lane][flip] = $urandom_range(1) == 0;
+        route_offered[lane][flip]  = $urandom_range(1) == 0;
         route_accepted[lane][flip] = route_offered[lane][flip] && $urandom_range(5) != 0;
         if ($urandom_range(1) == 0) begin
           route_position[lane][flip][3:0] = route_watch_comp;
@@ -423,17 +494,17 @@ module dsn_formal_sim_tb;
         && u_issue.u_issue.token_q == '0 && issue_back_valid == '0;
     if (settled && $urandom_range(3) == 0) begin
       for (int unsigned tag = 0; tag < ISSUE_TAGS; tag++) begin
-        issue_rec_valid[tag]     = $urandom_range(7) != 0;
-        issue_rec_block[tag]     = 3'(tag);
+        issue_rec_valid[tag] = $urandom_range(7) != 0;
+        issue_rec_block[tag] = 3'(tag);
         issue_rec_protected[tag] = $urandom_range(3) != 0;
-        issue_rec_sound[tag]     = $urandom_range(3) != 0;
-        issue_rec_chain[tag]     = $urandom_range(7) == 0;
-        issue_frozen_pick[tag]   = $urandom_range(3) == 0;
-        issue_rec_complete[tag]  = $urandom_range(3) != 0;
-        issue_rec_complete_cycle[tag] =
-            issue_period_cycle + dsn_sched_pkg::cycle_t'($urandom_range(20));
-        issue_rec_loaded[tag]    = $urandom_range(7) != 0;
-        issue_mapped_pick[tag]   = $urandom_range(7) != 0;
+        issue_rec_sound[tag] = $urandom_range(3) != 0;
+        issue_rec_chain[tag] = $urandom_range(7) == 0;
+        issue_frozen_pick[tag] = $urandom_range(3) == 0;
+        issue_rec_complete[tag] = $urandom_range(3) != 0;
+        issue_rec_complete_cycle[tag] = issue_period_cycle +
+            dsn_sched_pkg::cycle_t'($urandom_range(20));
+        issue_rec_loaded[tag] = $urandom_range(7) != 0;
+        issue_mapped_pick[tag] = $urandom_range(7) != 0;
       end
       for (int unsigned slot = 0; slot < ISSUE_SLOTS; slot++) begin
         issue_group_nonzero[slot] = ISSUE_GROUPS'($urandom);
@@ -572,6 +643,7 @@ module dsn_formal_sim_tb;
   int unsigned flip_drains;
   int unsigned departures;
   int unsigned store_checks;
+  int unsigned arrival_counted;
   int unsigned issues;
   int unsigned route_checks;
 
@@ -595,6 +667,19 @@ module dsn_formal_sim_tb;
     flip_drains = 0;
     departures = 0;
     store_checks = 0;
+    arrival_loads = 0;
+    arrival_counted = 0;
+    arrival_ahead = 1'b0;
+    arrival_announced = '0;
+    arrival_valid = 1'b0;
+    arrival_data = '0;
+    arrival_addr = '0;
+    arrival_next_addr = '0;
+    arrival_index = '0;
+    arrival_frame = '0;
+    arrival_locked = 1'b1;
+    arrival_staircase = 1'b1;
+    arrival_flush = 1'b0;
     issues = 0;
     route_checks = 0;
     route_valid = 1'b0;
@@ -737,6 +822,9 @@ module dsn_formal_sim_tb;
       store_checks += 32'(u_store.reset_seen && !store_slot_busy[store_watch_slot]
           && u_store.expected != '0);
       drive_store();
+      arrival_loads += 32'(u_arrival.complete.valid && u_arrival.col_load.state != '0);
+      arrival_counted += 32'(u_arrival.rows[0].valid);
+      drive_arrival();
       issues += 32'(u_issue.issue.valid);
       drive_issue();
       route_checks += 32'(u_route.empty && u_route.sent_sum != '0);
@@ -773,11 +861,12 @@ module dsn_formal_sim_tb;
     $display("store queue: %0d pops, window flips: %0d drains, departures: %0d", update_pops,
              flip_drains, departures);
     $display("syndrome store: %0d nonzero settled checks", store_checks);
+    $display("arrival unit: %0d rows, %0d column loads", arrival_counted, arrival_loads);
     $display("decode sequencer: %0d issued groups", issues);
     $display("router: %0d settled checks with a nonzero sum", route_checks);
     if (formal_injected == 0 || full_injected == 0 || formal_corrected == formal_injected
         || fifo_pops == 0 || update_pops == 0 || flip_drains == 0 || departures == 0
-        || store_checks == 0 || issues == 0
+        || store_checks == 0 || issues == 0 || arrival_loads == 0
         || route_checks == 0) begin
       $error("formal wrappers: stimulus did not reach corrected responses");
     end

@@ -21,10 +21,13 @@ module dsn_sc_arrival_props #(
 );
 
   import dsn_fec_pkg::*;
-  import dsn_formal_pkg::rx_word_t;
-  import dsn_formal_pkg::row_syn_t;
-  import dsn_formal_pkg::col_load_t;
-  import dsn_formal_pkg::blk_event_t;
+
+  // Port types of this size, under names of their own so that the package's full-size types
+  // of the same names cannot stand in for them
+  typedef dsn_formal_pkg::rx_word_t word_t;
+  typedef dsn_formal_pkg::row_syn_t row_t;
+  typedef dsn_formal_pkg::col_load_t load_t;
+  typedef dsn_formal_pkg::blk_event_t event_t;
 
   localparam dsn_cfg_t CFG = DSN_CFG_FORMAL;
   localparam int unsigned BLOCK = CFG.block_size;
@@ -91,10 +94,10 @@ module dsn_sc_arrival_props #(
   endfunction
 
   // Design under proof
-  rx_word_t                      word;
-  row_syn_t   [ARRIVAL_ROWS-1:0] rows;
-  col_load_t                     col_load;
-  blk_event_t                    complete;
+  word_t                     word;
+  row_t   [ARRIVAL_ROWS-1:0] rows;
+  load_t                     col_load;
+  event_t                    complete;
 
   always_comb begin
     word              = '0;
@@ -111,10 +114,10 @@ module dsn_sc_arrival_props #(
 
   dsn_sc_arrival #(
       .CFG        (CFG),
-      .rx_word_t  (rx_word_t),
-      .row_syn_t  (row_syn_t),
-      .col_load_t (col_load_t),
-      .blk_event_t(blk_event_t)
+      .rx_word_t  (word_t),
+      .row_syn_t  (row_t),
+      .col_load_t (load_t),
+      .blk_event_t(event_t)
   ) u_arrival (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -127,7 +130,7 @@ module dsn_sc_arrival_props #(
   // The word stream as the aligner gives it, and what the store relies on
   dsn_border_arrival_window #(
       .CFG      (CFG),
-      .rx_word_t(rx_word_t),
+      .rx_word_t(word_t),
       .ROLE     (dsn_link_pkg::LINK_SHARED)
   ) u_window_border (
       .clk          (clk),
@@ -138,9 +141,9 @@ module dsn_sc_arrival_props #(
 
   dsn_border_arrival_store #(
       .CFG        (CFG),
-      .row_syn_t  (row_syn_t),
-      .col_load_t (col_load_t),
-      .blk_event_t(blk_event_t),
+      .row_syn_t  (row_t),
+      .col_load_t (load_t),
+      .blk_event_t(event_t),
       .ROLE       (dsn_link_pkg::LINK_DRIVER)
   ) u_store_border (
       .clk     (clk),

@@ -12,9 +12,14 @@ FORMAL_VERILATOR ?= $(or $(VERILATOR),verilator)
 FORMAL_PROOFS := \
 	window_departure.first_arrival \
 	store_queue.target_first \
+	store_queue.target_last \
 	window_departure.latency_127 \
 	tx_client_fifo.depth_8 \
-	syndrome_store.bounded_first \
+	sc_arrival.sums_formal \
+	syndrome_store.target_first \
+	syndrome_store.target_last \
+	syndrome_store.store_cover \
+	sc_arrival.sums_cover \
 	sched_route.settled_5 \
 	window_departure.latency_64 \
 	bch_decoder.decode_formal \
@@ -29,15 +34,12 @@ FORMAL_PROOFS := \
 	sched_issue.row_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
-# smaller depth and with other targets, the unbounded store proofs, the departure proof left
-# free, and the router to a greater depth
+# smaller depth, the store queue and the store with the target left free, the departure
+# proof left free, and the router to a greater depth
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
-	store_queue.target_last \
 	store_queue.target_free \
-	syndrome_store.target_first \
-	syndrome_store.target_last \
 	syndrome_store.target_free \
 	window_departure.latency_any \
 	sched_route.settled_8
@@ -46,6 +48,7 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
 	rtl/dsn_gf_tables_pkg.sv \
 	rtl/dsn_bch_gf_pkg.sv \
+	rtl/dsn_sc_seg_pkg.sv \
 	rtl/dsn_bch_locator_t2.sv \
 	rtl/dsn_bch_locator_t3.sv \
 	rtl/dsn_bch_decoder.sv \
@@ -55,6 +58,13 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
 	rtl/dsn_sched_pkg.sv \
+	rtl/dsn_formal_pkg.sv \
+	rtl/dsn_sc_seg_syndrome.sv \
+	rtl/dsn_sc_arrival.sv \
+	$(FORMAL_DIR)/links/dsn_link_pkg.sv \
+	$(FORMAL_DIR)/links/dsn_border_arrival_window.sv \
+	$(FORMAL_DIR)/links/dsn_border_arrival_store.sv \
+	$(FORMAL_DIR)/links/dsn_border_sched_store.sv \
 	rtl/dsn_sched_issue.sv \
 	rtl/dsn_sched_route.sv \
 	rtl/dsn_clock_gate.sv \
@@ -67,6 +77,7 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/dsn_bch_decoder_props.sv \
 	$(FORMAL_DIR)/dsn_store_queue_props.sv \
 	$(FORMAL_DIR)/dsn_syndrome_store_props.sv \
+	$(FORMAL_DIR)/dsn_sc_arrival_props.sv \
 	$(FORMAL_DIR)/dsn_window_rmw_props.sv \
 	$(FORMAL_DIR)/dsn_window_departure_props.sv \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
@@ -115,7 +126,7 @@ $(FORMAL_BUILD)/%.result:
 
 $(FORMAL_SIM_BIN): $(FORMAL_SIM_RTL)
 	mkdir -p $(FORMAL_BUILD)/sim
-	$(FORMAL_VERILATOR) --binary --timing --assert -j 2 -Wno-fatal \
+	$(FORMAL_VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -I$(FORMAL_DIR)/links \
 		--top-module dsn_formal_sim_tb --Mdir $(FORMAL_BUILD)/sim/obj $(FORMAL_SIM_RTL) \
 		> $(FORMAL_BUILD)/sim/build.log 2>&1 || { tail -n 20 $(FORMAL_BUILD)/sim/build.log; exit 1; }
 
@@ -136,7 +147,7 @@ $(FORMAL_BUILD)/sim.result:
 # gives as the function sim_run (file list, top, seed). Every register starts at X there.
 $(FORMAL_BUILD)/sim/files.f: $(FORMAL_SIM_RTL)
 	@mkdir -p $(FORMAL_BUILD)/sim
-	@printf '%s\n' $(FORMAL_SIM_RTL) > $@
+	@printf '%s\n' +incdir+$(FORMAL_DIR)/links $(FORMAL_SIM_RTL) > $@
 
 formal-sim-sv: $(FORMAL_BUILD)/sim/files.f
 	@if [ -z '$(value sim_run)' ]; then echo "formal-sim-sv: tools/flow.mk defines no sim_run"; exit 1; fi
