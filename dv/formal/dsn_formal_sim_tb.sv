@@ -176,10 +176,11 @@ module dsn_formal_sim_tb;
   dsn_sched_pkg::slot_t store_watch_slot;
   logic [STORE_ROW_W-1:0] store_watch_comp;
   // Arrival unit at the formal size: a word stream with gaps, jumps, flushes and changes of
-  // lock and mode. Valid follows its announcement by two cycles, and every valid word takes
-  // the next window address, as the aligner gives them. A jump or a change of lock or mode
-  // comes with a flush, because the unit asserts that no block tag completes twice in a row
-  // without one (a_one_complete). The proof allows them without.
+  // lock and mode. Words come at most one in word_gap cycles, valid follows its announcement
+  // by two cycles, and every valid word takes the next window address, as the aligner gives
+  // them. A jump or a change of lock or mode comes with a flush, because the unit asserts
+  // that no block tag completes twice in a row without one (a_one_complete). The proof allows
+  // them without.
   logic arrival_ahead;
   logic [1:0] arrival_announced;
   logic arrival_valid;
@@ -192,6 +193,7 @@ module dsn_formal_sim_tb;
   logic arrival_staircase;
   logic arrival_flush;
   int unsigned arrival_loads;
+  int unsigned arrival_since;
 
   dsn_sc_arrival_props u_arrival (
       .clk            (clk),
@@ -215,10 +217,13 @@ module dsn_formal_sim_tb;
       arrival_valid     = 1'b0;
       arrival_next_addr = '0;
       arrival_flush     = 1'b0;
+      arrival_since     = DSN_CFG_FORMAL.word_gap;
       return;
     end
     arrival_valid = arrival_announced[1];
-    arrival_ahead = $urandom_range(3) != 0;
+    arrival_since = (arrival_since < DSN_CFG_FORMAL.word_gap) ? arrival_since + 1 : arrival_since;
+    arrival_ahead = arrival_since >= DSN_CFG_FORMAL.word_gap && $urandom_range(3) != 0;
+    if (arrival_ahead) arrival_since = 1;
     arrival_announced = {arrival_announced[0], arrival_ahead};
     arrival_data = dsn_formal_pkg::WORD_W'($urandom);
     arrival_flush = $urandom_range(499) == 0;
@@ -668,6 +673,7 @@ module dsn_formal_sim_tb;
     departures = 0;
     store_checks = 0;
     arrival_loads = 0;
+    arrival_since = DSN_CFG_FORMAL.word_gap;
     arrival_counted = 0;
     arrival_ahead = 1'b0;
     arrival_announced = '0;
@@ -822,7 +828,7 @@ module dsn_formal_sim_tb;
       store_checks += 32'(u_store.reset_seen && !store_slot_busy[store_watch_slot]
           && u_store.expected != '0);
       drive_store();
-      arrival_loads += 32'(u_arrival.complete.valid && u_arrival.col_load.state != '0);
+      arrival_loads += 32'(u_arrival.col_load.valid && u_arrival.col_load.state != '0);
       arrival_counted += 32'(u_arrival.rows[0].valid);
       drive_arrival();
       issues += 32'(u_issue.issue.valid);

@@ -7,9 +7,9 @@ sums_bounded bounded
 induction: mode prove
 induction: depth 6
 cover: mode cover
-cover: depth 24
+cover: depth 44
 bounded: mode bmc
-bounded: depth 24
+bounded: depth 44
 
 [engines]
 induction: smtbmc bitwuzla

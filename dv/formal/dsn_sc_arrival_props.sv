@@ -1,7 +1,8 @@
 // Arrival unit at the formal size, with its link of the stored-syndrome invariant. We follow
 // the words it takes in with our own GF(2^5) arithmetic: every counted word gives the row
 // half of its row, and a block whose 16 words came in order from its row 0, with no flush
-// after it, gives the column half of the next set. The unit must send exactly these, four cycles after the words.
+// after it, gives the column half of the next set. The unit must send exactly these, four
+// cycles after the words, and the column load one cycle after its completion.
 module dsn_sc_arrival_props #(
     // Invariants for an induction, left out of a bounded or cover run
     parameter bit INVARIANTS = 1'b1
@@ -40,6 +41,8 @@ module dsn_sc_arrival_props #(
   localparam int unsigned LAST_BCH = 2 * BLOCK - 3;
   localparam logic [FIELD:0] POLY = 6'b100101;
   localparam int unsigned LATENCY = 4;
+  // Cycles from a completion to its column load
+  localparam int unsigned LOAD_LAG = 1;
 
   typedef logic [STATE_BITS-1:0] state_t;
 
@@ -131,7 +134,8 @@ module dsn_sc_arrival_props #(
   dsn_border_arrival_window #(
       .CFG      (CFG),
       .rx_word_t(word_t),
-      .ROLE     (dsn_link_pkg::LINK_SHARED)
+      .ROLE     (dsn_link_pkg::LINK_SHARED),
+      .GAP      (2)
   ) u_window_border (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -144,7 +148,8 @@ module dsn_sc_arrival_props #(
       .row_syn_t  (row_t),
       .col_load_t (load_t),
       .blk_event_t(event_t),
-      .ROLE       (dsn_link_pkg::LINK_DRIVER)
+      .ROLE       (dsn_link_pkg::LINK_DRIVER),
+      .LOAD_LAG   (LOAD_LAG)
   ) u_store_border (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -271,6 +276,30 @@ module dsn_sc_arrival_props #(
     load_value <= columns_next;
   end
 
+  // The column load follows its completion
+  logic   [LOAD_LAG:0]              load_late;
+  logic   [LOAD_LAG:0][FRAME_W-1:0] load_late_block;
+  state_t [LOAD_LAG:0][  BLOCK-1:0] load_late_value;
+
+  assign load_late[0]       = load_due;
+  assign load_late_block[0] = load_block;
+  assign load_late_value[0] = load_value;
+
+  for (genvar age = 1; age <= LOAD_LAG; age++) begin : g_lag
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_late[age] <= 1'b0;
+      end else begin
+        load_late[age] <= load_late[age-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      load_late_block[age] <= load_late_block[age-1];
+      load_late_value[age] <= load_late_value[age-1];
+    end
+  end
+
   // Checks
   logic row_ok;
   logic load_ok;
@@ -281,10 +310,13 @@ module dsn_sc_arrival_props #(
       row_ok &= rows[0].block == row_block && rows[0].row == row_index
           && rows[0].state == row_value;
     end
-    load_ok = complete.valid == load_due;
+    load_ok = complete.valid == load_due && col_load.valid == load_late[LOAD_LAG];
     if (load_due) begin
-      load_ok &= complete.block == load_block && col_load.block == load_block
-          && col_load.state == load_value;
+      load_ok &= complete.block == load_block;
+    end
+    if (load_late[LOAD_LAG]) begin
+      load_ok &= col_load.block == load_late_block[LOAD_LAG]
+          && col_load.state == load_late_value[LOAD_LAG];
     end
   end
 
@@ -325,9 +357,9 @@ module dsn_sc_arrival_props #(
   always_comb begin
     if (rst_n) begin
       row_c : cover (rows[0].valid && rows[0].state != '0);
-      load_c : cover (complete.valid && col_load.state != '0);
-      flushed_c : cover (complete.valid && flushed);
-      switched_c : cover (complete.valid && switched);
+      load_c : cover (col_load.valid && col_load.state != '0);
+      flushed_c : cover (col_load.valid && flushed);
+      switched_c : cover (col_load.valid && switched);
     end
   end
 
@@ -367,7 +399,22 @@ module dsn_sc_arrival_props #(
           end
         end
       end
+      // A finished block's sums stay in its accumulator until the load has read them
+      for (int unsigned age = 0; age <= LOAD_LAG; age++) begin
+        if (load_late[age]) begin
+          for (int unsigned column = 0; column < BLOCK; column++) begin
+            if (u_arrival.column_q[load_late_block[age][0]][column]
+                != load_late_value[age][column][STATE_BITS-2:0]
+                || load_late_value[age][column][STATE_BITS-1]) begin
+              chain_ok = 1'b0;
+            end
+          end
+        end
+      end
       if (load_due && u_arrival.complete_buffer_q != load_block[0]) begin
+        chain_ok = 1'b0;
+      end
+      if (load_late[LOAD_LAG] && u_arrival.load_buffer_q != load_late_block[LOAD_LAG][0]) begin
         chain_ok = 1'b0;
       end
 

@@ -5,7 +5,10 @@ module dsn_border_arrival_window
 #(
     parameter dsn_cfg_t CFG = DSN_CFG,
     parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
-    parameter int unsigned ROLE = LINK_SIM
+    parameter int unsigned ROLE = LINK_SIM,
+    // Fewest cycles from one valid word to the next. A proof may take fewer, which the
+    // configuration's gap implies.
+    parameter int unsigned GAP = CFG.word_gap
 ) (
     input logic     clk,
     // The concurrent forms sample the reset in disable iff
@@ -42,7 +45,26 @@ module dsn_border_arrival_window
     end
   end
 
+  // Cycles since the last valid word, up to the gap
+  localparam int unsigned SINCE_W = $clog2(GAP + 1);
+
+  logic               seen;
+  logic [SINCE_W-1:0] since;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen  <= 1'b0;
+      since <= '0;
+    end else if (word.valid) begin
+      seen  <= 1'b1;
+      since <= SINCE_W'(1);
+    end else if (since < SINCE_W'(GAP)) begin
+      since <= since + 1'b1;
+    end
+  end
+
   `DSN_BORDER_PROP(addr_next, CHECKED, !word.valid || word.addr == next_addr)
+  `DSN_BORDER_PROP(word_gap, CHECKED, !word.valid || !seen || since >= SINCE_W'(GAP))
   `DSN_BORDER_PROP(valid_ahead, CHECKED, word.valid == ahead_q[1])
 
 endmodule
