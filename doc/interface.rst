@@ -1149,10 +1149,26 @@ margins in cycles at both sizes.
      - 5 block words rounded up to whole banks
      - 2,560
      - 96
-   * - Router ports a lane, store queue depths, groups outstanding
+   * - Router ports a lane, groups outstanding
      - fixed
-     - 4, 16 and 32, 32
-     - 4, 16 and 32, 32
+     - 4, 32
+     - 4, 32
+   * - Store queue depths (near set, arriving set)
+     - 16, and 32 if a set has more than 16 groups, else 16
+     - 16 and 32
+     - 16 and 16
+
+The arriving queue of a lane keeps 32 entries at full size, one for each
+entry of the lane in the arriving set. At the formal size a lane has 4
+entries of a set, and the queue takes 16, the least that it accepts with 4
+ports and a margin of three cycles (the router's two, and one for the
+store's input register). That is enough for the traffic of this size. A group
+has 8 flips there, so it sends a lane at most 8 updates in two waves, and a
+queue is ready only up to 4 entries, which leaves room for 4 updates in each
+of the four cycles that its margin covers. The queue never drops an update at
+any depth, because the router sends only within the margin of a ready lane.
+``dsn_store_queue`` asserts it (``no_overflow_a``), and the store proof checks
+that every push comes within the margin of the queue's own room.
 
 At the formal size the scheduler keeps the first-word address of all 8
 frames of the multiframe, where the full size keeps 16. The row flags count
