@@ -449,8 +449,24 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       end
     end
 
+    // The busy flags of the input register are decoded on the way in and must match it
+    logic [SLOTS-1:0] held_slots;
+
+    always_comb begin
+      held_slots = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned port = 0; port < UPD_PORTS; port++) begin
+          if (u_store.upd_in[lane][port].valid && u_store.upd_in[lane][port].slot < SLOT_W'(SLOTS))
+          begin
+            held_slots[u_store.upd_in[lane][port].slot] = 1'b1;
+          end
+        end
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
+        held_busy_p : assert (u_store.upd_busy_q == held_slots);
         if (!u_store.near_busy[watch_lane][watch_slot_i]) begin
           near_idle_m : assume (near_owed[watch_lane] == '0);
         end
