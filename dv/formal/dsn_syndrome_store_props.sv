@@ -313,13 +313,18 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     end
   end
 
+  logic driven_gates_ok;
+
+  always_comb begin
+    driven_gates_ok = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (lane_driven(lane) && !gates_ok[lane]) driven_gates_ok = 1'b0;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (lane_driven(lane)) begin
-          gates_p : assert (gates_ok[lane]);
-        end
-      end
+      gates_p : assert (driven_gates_ok);
     end
   end
 
