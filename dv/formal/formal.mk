@@ -11,13 +11,11 @@ FORMAL_VERILATOR ?= $(or $(VERILATOR),verilator)
 # start in this order, the longest first, so that no long proof is left to run alone.
 FORMAL_PROOFS := \
 	window_departure.first_arrival \
-	store_queue.target_first \
-	store_queue.target_last \
+	store_queue.target_free \
 	window_departure.latency_127 \
 	tx_client_fifo.depth_8 \
 	sc_arrival.sums_formal \
-	syndrome_store.target_first \
-	syndrome_store.target_last \
+	syndrome_store.target_free \
 	syndrome_store.store_cover \
 	sc_arrival.sums_cover \
 	sched_route.settled_5 \
@@ -34,13 +32,15 @@ FORMAL_PROOFS := \
 	sched_issue.row_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
-# smaller depth, the store queue and the store with the target left free, the departure
-# proof left free, and the router to a greater depth
+# smaller depth, the store queue and the store with fixed targets (which the free-target
+# proofs cover), the departure proof left free, and the router to a greater depth
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
-	store_queue.target_free \
-	syndrome_store.target_free \
+	store_queue.target_first \
+	store_queue.target_last \
+	syndrome_store.target_first \
+	syndrome_store.target_last \
 	window_departure.latency_any \
 	sched_route.settled_8
 
