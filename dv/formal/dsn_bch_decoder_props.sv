@@ -112,6 +112,20 @@ module dsn_bch_decoder_props #(
       .resp_o(response)
   );
 
+  // The border to the scheduler, which this proof drives
+  dsn_border_decoder_sched #(
+      .CFG          (CFG),
+      .ROLE         (dsn_link_pkg::LINK_DRIVER),
+      .WITH_ORDER   (CHECK_ORDER),
+      .WITH_SHAPE   (CHECK_DECODE),
+      .WITH_EXPLAINS(CHECK_DECODE)
+  ) u_border (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (request),
+      .resp (response)
+  );
+
   // Request history, shifted every cycle
   logic [LATENCY-1:0] history_valid;
   logic [DEC_TAG_W-1:0] history_tag[LATENCY];
