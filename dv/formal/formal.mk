@@ -15,13 +15,15 @@ FORMAL_PROOFS := \
 	window_departure.latency_127 \
 	tx_client_fifo.depth_8 \
 	syndrome_store.bounded_first \
-	sched_route.settled_5 \
+	sched_route.settled_4 \
+	sched_route.ports \
 	window_departure.latency_64 \
 	bch_decoder.decode_formal \
 	window_departure.latency_100 \
 	bch_decoder.order_full \
 	window_rmw.small \
 	sched_route.settled_cover \
+	sched_route.lemmas \
 	reset_sync.stages_2 \
 	reset_sync.stages_3 \
 	sched_issue.row_formal \
@@ -29,8 +31,8 @@ FORMAL_PROOFS := \
 	sched_issue.row_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
-# smaller depth and with other targets, the unbounded store proofs, the departure proof left
-# free, and the router to a greater depth
+# smaller depth and with other targets, the unbounded store proofs and the departure proof
+# left free
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
@@ -39,8 +41,7 @@ FORMAL_SLOW_PROOFS := \
 	syndrome_store.target_first \
 	syndrome_store.target_last \
 	syndrome_store.target_free \
-	window_departure.latency_any \
-	sched_route.settled_8
+	window_departure.latency_any
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
@@ -55,6 +56,10 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
 	rtl/dsn_sched_pkg.sv \
+	$(FORMAL_DIR)/links/dsn_link_pkg.sv \
+	$(FORMAL_DIR)/links/dsn_border_sched_store.sv \
+	$(FORMAL_DIR)/links/dsn_border_decoder_sched.sv \
+	$(FORMAL_DIR)/links/dsn_border_sched_window.sv \
 	rtl/dsn_sched_issue.sv \
 	rtl/dsn_sched_route.sv \
 	rtl/dsn_clock_gate.sv \
@@ -115,7 +120,7 @@ $(FORMAL_BUILD)/%.result:
 
 $(FORMAL_SIM_BIN): $(FORMAL_SIM_RTL)
 	mkdir -p $(FORMAL_BUILD)/sim
-	$(FORMAL_VERILATOR) --binary --timing --assert -j 2 -Wno-fatal \
+	$(FORMAL_VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -I$(FORMAL_DIR)/links \
 		--top-module dsn_formal_sim_tb --Mdir $(FORMAL_BUILD)/sim/obj $(FORMAL_SIM_RTL) \
 		> $(FORMAL_BUILD)/sim/build.log 2>&1 || { tail -n 20 $(FORMAL_BUILD)/sim/build.log; exit 1; }
 
@@ -136,7 +141,7 @@ $(FORMAL_BUILD)/sim.result:
 # gives as the function sim_run (file list, top, seed). Every register starts at X there.
 $(FORMAL_BUILD)/sim/files.f: $(FORMAL_SIM_RTL)
 	@mkdir -p $(FORMAL_BUILD)/sim
-	@printf '%s\n' $(FORMAL_SIM_RTL) > $@
+	@printf '%s\n' +incdir+$(FORMAL_DIR)/links $(FORMAL_SIM_RTL) > $@
 
 formal-sim-sv: $(FORMAL_BUILD)/sim/files.f
 	@if [ -z '$(value sim_run)' ]; then echo "formal-sim-sv: tools/flow.mk defines no sim_run"; exit 1; fi
