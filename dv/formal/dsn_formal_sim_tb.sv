@@ -272,7 +272,8 @@ module dsn_formal_sim_tb;
       .position_i       (route_position),
       .lane_ready_i     (route_ready),
       .watch_slot_i     (route_watch_slot),
-      .watch_comp_i     (route_watch_comp)
+      .watch_comp_i     (route_watch_comp),
+      .watch_bit_i      (4'd0)
   );
 
   // Groups within the issue credit, half of them aimed at the watched slot, with neighbours

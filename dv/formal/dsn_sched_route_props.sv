@@ -24,26 +24,26 @@ module dsn_sched_route_props #(
     localparam int unsigned PORTS = dsn_sched_pkg::UPD_PORTS,
     localparam int unsigned POS_W = dsn_fec_pkg::COMP_POS_W
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             result_valid_i,
-    input dsn_sched_pkg::slot_t                             result_slot_i,
-    input dsn_sched_pkg::slot_t                             result_prev_i,
-    input dsn_sched_pkg::slot_t                             result_next_i,
-    input logic                                             result_has_prev_i,
-    input logic                                             result_has_next_i,
-    input logic                 [GROUP_W-1:0]               result_group_i,
-    input logic                 [  LANES-1:0][FLIPS-1:0]    offered_i,
-    input logic                 [  LANES-1:0][FLIPS-1:0]    accepted_i,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     result_valid_i,
+    input dsn_sched_pkg::slot_t                                     result_slot_i,
+    input dsn_sched_pkg::slot_t                                     result_prev_i,
+    input dsn_sched_pkg::slot_t                                     result_next_i,
+    input logic                                                     result_has_prev_i,
+    input logic                                                     result_has_next_i,
+    input logic                 [GROUP_W-1:0]                       result_group_i,
+    input logic                 [  LANES-1:0][FLIPS-1:0]            offered_i,
+    input logic                 [  LANES-1:0][FLIPS-1:0]            accepted_i,
     input logic                 [  LANES-1:0][FLIPS-1:0][POS_W-1:0] position_i,
-    input logic                 [  LANES-1:0]               lane_ready_i,
-    input dsn_sched_pkg::slot_t                             watch_slot_i,
-    input logic                 [ COMP_W-1:0]               watch_comp_i
-`ifdef FORMAL
-    ,
-    // The proof follows one bit of the state, held after reset, which stands for every bit
-    input logic                 [        3:0]               watch_bit_i
-`endif
+    input logic                 [  LANES-1:0]                       lane_ready_i,
+    input dsn_sched_pkg::slot_t                                     watch_slot_i,
+    input logic                 [ COMP_W-1:0]                       watch_comp_i,
+    // The proof follows one bit of the state, held after reset, which stands for every bit.
+    // The simulation sums every bit.
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                 [        3:0]                       watch_bit_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import dsn_fec_pkg::*;
@@ -60,27 +60,27 @@ module dsn_sched_route_props #(
 
   // The result stage's group result at this size
   typedef struct packed {
-    logic                                      valid;
-    slot_t                                     slot;
-    slot_t                                     prev_slot;
-    slot_t                                     next_slot;
-    logic                                      has_prev;
-    logic                                      has_next;
-    tag_t                                      tag;
-    logic [GROUP_W-1:0]                        group;
-    logic [LANES-1:0]                          accepted;
-    logic [LANES-1:0][FLIPS-1:0]               flip_valid;
-    logic [LANES-1:0][FLIPS-1:0][POS_W-1:0]    flip_position;
+    logic                                   valid;
+    slot_t                                  slot;
+    slot_t                                  prev_slot;
+    slot_t                                  next_slot;
+    logic                                   has_prev;
+    logic                                   has_next;
+    tag_t                                   tag;
+    logic [GROUP_W-1:0]                     group;
+    logic [LANES-1:0]                       accepted;
+    logic [LANES-1:0][FLIPS-1:0]            flip_valid;
+    logic [LANES-1:0][FLIPS-1:0][POS_W-1:0] flip_position;
   } result_t;
 
-  result_t                   result;
+  result_t                        result;
   upd_t    [LANES-1:0][PORTS-1:0] upd;
-  logic                      done;
-  slot_t                     done_prev;
-  slot_t                     done_next;
-  logic                      done_has_prev;
-  logic                      done_has_next;
-  logic                      empty;
+  logic                           done;
+  slot_t                          done_prev;
+  slot_t                          done_next;
+  logic                           done_has_prev;
+  logic                           done_has_next;
+  logic                           empty;
 
   always_comb begin
     result               = '0;
@@ -210,9 +210,9 @@ module dsn_sched_route_props #(
 
   typedef logic [SUM_W-1:0] sum_t;
 
-  sum_t                 owed;
-  logic   [TALLY_W-1:0] owed_count;
-  logic                 vetoed_aimed;
+  sum_t               owed;
+  logic [TALLY_W-1:0] owed_count;
+  logic               vetoed_aimed;
 
   always_comb begin
     owed         = '0;
@@ -221,7 +221,7 @@ module dsn_sched_route_props #(
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned flip = 0; flip < FLIPS; flip++) begin
         logic [COMP_W-1:0] source;
-        logic [POS_W-1:0]  position;
+        logic [ POS_W-1:0] position;
         logic              into_prev;
         logic              into_next;
         source = COMP_W'(32'(result_group_i) * LANES + lane);
@@ -247,7 +247,7 @@ module dsn_sched_route_props #(
   end
 
   // What the router sends to the target in this cycle
-  logic [LANE_W-1:0]  watch_lane;
+  logic [ LANE_W-1:0] watch_lane;
   logic [GROUP_W-1:0] watch_entry;
   sum_t               sent;
   logic [TALLY_W-1:0] sent_count;
@@ -272,13 +272,13 @@ module dsn_sched_route_props #(
   // Sums over every earlier cycle, and groups in and out
   localparam int unsigned COUNT_W = $clog2(DEPTH + 2) + 1;
 
-  sum_t                 owed_sum;
-  sum_t                 sent_sum;
-  logic   [TALLY_W-1:0] owed_tally;
-  logic   [TALLY_W-1:0] sent_tally;
-  logic   [COUNT_W-1:0] groups_in;
-  logic   [COUNT_W-1:0] groups_out;
-  logic   [COUNT_W-1:0] in_flight;
+  sum_t               owed_sum;
+  sum_t               sent_sum;
+  logic [TALLY_W-1:0] owed_tally;
+  logic [TALLY_W-1:0] sent_tally;
+  logic [COUNT_W-1:0] groups_in;
+  logic [COUNT_W-1:0] groups_out;
+  logic [COUNT_W-1:0] in_flight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,11 +352,11 @@ module dsn_sched_route_props #(
     bch_resp_t response;
 
     always_comb begin
-      request                 = '0;
-      response                = '0;
-      response.valid          = result_valid_i;
-      response.status         = offered_i[lane] != '0 ? DEC_CORRECTED : DEC_FAIL_CHECK;
-      response.flip_valid     = BCH_T'(offered_i[lane]);
+      request             = '0;
+      response            = '0;
+      response.valid      = result_valid_i;
+      response.status     = offered_i[lane] != '0 ? DEC_CORRECTED : DEC_FAIL_CHECK;
+      response.flip_valid = BCH_T'(offered_i[lane]);
       for (int unsigned flip = 0; flip < FLIPS; flip++) begin
         response.flip_position[flip] = position_i[lane][flip];
       end
@@ -376,9 +376,9 @@ module dsn_sched_route_props #(
     );
   end
 
-  slot_t             held_slot;
-  logic [COMP_W-1:0] held_comp;
-  logic [       3:0] held_bit;
+  slot_t              held_slot;
+  logic  [COMP_W-1:0] held_comp;
+  logic  [       3:0] held_bit;
 
   always_ff @(posedge clk) begin
     held_slot <= watch_slot_i;
@@ -415,11 +415,10 @@ module dsn_sched_route_props #(
   localparam int unsigned WAVE_W = RANK_W - PORT_W;
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
-  function automatic logic ranked(logic [UPDATES-1:0] offered, logic [UPDATES-1:0] valid,
-                                  logic [UPDATES-1:0][LANE_W-1:0] lane,
-                                  logic [UPDATES-1:0][PORT_W-1:0] port,
-                                  logic [UPDATES-1:0][WAVE_W-1:0] wave,
-                                  logic [LANES-1:0][WAVE_W-1:0] waves);
+  function automatic logic ranked(
+      logic [UPDATES-1:0] offered, logic [UPDATES-1:0] valid, logic [UPDATES-1:0][LANE_W-1:0] lane,
+      logic [UPDATES-1:0][PORT_W-1:0] port, logic [UPDATES-1:0][WAVE_W-1:0] wave,
+      logic [LANES-1:0][WAVE_W-1:0] waves);
     logic ok;
     ok = (valid & ~offered) == '0;
     for (int unsigned index = 0; index < UPDATES; index++) begin
@@ -434,10 +433,10 @@ module dsn_sched_route_props #(
     return ok;
   endfunction
 
-  sum_t                 held_value;
-  logic   [TALLY_W-1:0] held_count;
-  logic                 held_ranked;
-  logic                 pick_waves_ok;
+  sum_t               held_value;
+  logic [TALLY_W-1:0] held_count;
+  logic               held_ranked;
+  logic               pick_waves_ok;
 
   always_comb begin
     held_value    = sent;
@@ -450,15 +449,20 @@ module dsn_sched_route_props #(
       logic [PTR_W-1:0] offset;
       offset = PTR_W'(place) - u_route.read_q;
       if (32'(offset) < 32'(u_route.level_q)) begin
-        if (!ranked(u_route.buffer_q[place].offered, u_route.buffer_q[place].valid,
-                    u_route.buffer_q[place].lane, u_route.buffer_q[place].port,
-                    u_route.buffer_q[place].wave, u_route.buffer_q[place].waves)) begin
+        if (!ranked(
+                u_route.buffer_q[place].offered,
+                u_route.buffer_q[place].valid,
+                u_route.buffer_q[place].lane,
+                u_route.buffer_q[place].port,
+                u_route.buffer_q[place].wave,
+                u_route.buffer_q[place].waves
+            )) begin
           held_ranked = 1'b0;
         end
         for (int unsigned index = 0; index < UPDATES; index++) begin
-          logic              column_half;
-          slot_t             slot;
-          logic [COMP_W-1:0] source;
+          logic               column_half;
+          slot_t              slot;
+          logic  [COMP_W-1:0] source;
           column_half = u_route.buffer_q[place].column_half[index];
           slot = column_half ? u_route.buffer_q[place].prev_slot
               : u_route.buffer_q[place].next_slot;
@@ -475,8 +479,14 @@ module dsn_sched_route_props #(
 
     // the pick register, from the current wave of each lane on
     if (u_route.pick_valid_q) begin
-      if (!ranked(u_route.pick_q.offered, u_route.pick_q.valid, u_route.pick_q.lane,
-                  u_route.pick_q.port, u_route.pick_q.wave, u_route.pick_q.waves)) begin
+      if (!ranked(
+              u_route.pick_q.offered,
+              u_route.pick_q.valid,
+              u_route.pick_q.lane,
+              u_route.pick_q.port,
+              u_route.pick_q.wave,
+              u_route.pick_q.waves
+          )) begin
         held_ranked = 1'b0;
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -504,9 +514,14 @@ module dsn_sched_route_props #(
   logic tally_matches;
 
   always_comb begin
-    incoming_ranked = ranked(u_route.incoming.offered, u_route.incoming.valid,
-                             u_route.incoming.lane, u_route.incoming.port,
-                             u_route.incoming.wave, u_route.incoming.waves);
+    incoming_ranked = ranked(
+      u_route.incoming.offered,
+      u_route.incoming.valid,
+      u_route.incoming.lane,
+      u_route.incoming.port,
+      u_route.incoming.wave,
+      u_route.incoming.waves
+    );
     tally_matches = 1'b1;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic any;
@@ -537,12 +552,12 @@ module dsn_sched_route_props #(
 
   // Lemma on the output ports: the updates that leave for the target in a cycle add up to the
   // flips of the current group whose wave leaves in that cycle, counted the same way
-  logic [LANES-1:0] leave_lane;
-  sum_t             leaving_value;
+  logic [  LANES-1:0] leave_lane;
+  sum_t               leaving_value;
   logic [TALLY_W-1:0] leaving_count;
-  sum_t             port_value;
+  sum_t               port_value;
   logic [TALLY_W-1:0] port_count;
-  logic             ports_match;
+  logic               ports_match;
 
   always_comb begin
     leaving_value = '0;
@@ -589,9 +604,14 @@ module dsn_sched_route_props #(
 
   logic pick_ranked;
 
-  assign pick_ranked = !u_route.pick_valid_q
-      || ranked(u_route.pick_q.offered, u_route.pick_q.valid, u_route.pick_q.lane,
-                u_route.pick_q.port, u_route.pick_q.wave, u_route.pick_q.waves);
+  assign pick_ranked = !u_route.pick_valid_q || ranked(
+      u_route.pick_q.offered,
+      u_route.pick_q.valid,
+      u_route.pick_q.lane,
+      u_route.pick_q.port,
+      u_route.pick_q.wave,
+      u_route.pick_q.waves
+  );
 
   if (LEMMAS == 1) begin : g_arrival_lemmas
     always_comb begin
@@ -661,9 +681,11 @@ module dsn_sched_route_props #(
       end
       held_ranked_p : assert (held_ranked);
       pick_waves_p : assert (pick_waves_ok);
-      pointers_p : assert (u_route.write_q == u_route.read_q + PTR_W'(u_route.level_q)
+      pointers_p :
+      assert (u_route.write_q == u_route.read_q + PTR_W'(u_route.level_q)
                            && 32'(u_route.level_q) <= DEPTH);
-      flight_p : assert (32'(in_flight) == 32'(u_route.level_q) + 32'(u_route.pick_valid_q)
+      flight_p :
+      assert (32'(in_flight) == 32'(u_route.level_q) + 32'(u_route.pick_valid_q)
                          + 32'(u_route.done_q));
       out_quiet_p : assert (out_quiet || u_route.pick_valid_q || u_route.done_q);
       slots_held_p : assert (slots_held_legal);
