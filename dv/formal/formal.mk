@@ -12,9 +12,14 @@ FORMAL_VERILATOR ?= $(or $(VERILATOR),verilator)
 FORMAL_PROOFS := \
 	window_departure.first_arrival \
 	store_queue.target_first \
+	store_queue.target_last \
 	window_departure.latency_127 \
 	tx_client_fifo.depth_8 \
-	syndrome_store.bounded_first \
+	sc_arrival.sums_formal \
+	syndrome_store.target_first \
+	syndrome_store.target_last \
+	syndrome_store.store_cover \
+	sc_arrival.sums_cover \
 	sched_route.settled_4 \
 	sched_route.ports \
 	window_departure.latency_64 \
@@ -31,22 +36,21 @@ FORMAL_PROOFS := \
 	sched_issue.row_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
-# smaller depth and with other targets, the unbounded store proofs and the departure proof
-# left free
+# smaller depth, the store queue and the store with the target left free, the departure
+# proof left free, and the router at the core's buffer of 32 groups
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
-	store_queue.target_last \
 	store_queue.target_free \
-	syndrome_store.target_first \
-	syndrome_store.target_last \
 	syndrome_store.target_free \
-	window_departure.latency_any
+	window_departure.latency_any \
+	sched_route.settled_32
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
 	rtl/dsn_gf_tables_pkg.sv \
 	rtl/dsn_bch_gf_pkg.sv \
+	rtl/dsn_sc_seg_pkg.sv \
 	rtl/dsn_bch_locator_t2.sv \
 	rtl/dsn_bch_locator_t3.sv \
 	rtl/dsn_bch_decoder.sv \
@@ -56,7 +60,12 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
 	rtl/dsn_sched_pkg.sv \
+	rtl/dsn_formal_pkg.sv \
+	rtl/dsn_sc_seg_syndrome.sv \
+	rtl/dsn_sc_arrival.sv \
 	$(FORMAL_DIR)/links/dsn_link_pkg.sv \
+	$(FORMAL_DIR)/links/dsn_border_arrival_window.sv \
+	$(FORMAL_DIR)/links/dsn_border_arrival_store.sv \
 	$(FORMAL_DIR)/links/dsn_border_sched_store.sv \
 	$(FORMAL_DIR)/links/dsn_border_decoder_sched.sv \
 	$(FORMAL_DIR)/links/dsn_border_sched_window.sv \
@@ -72,6 +81,7 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/dsn_bch_decoder_props.sv \
 	$(FORMAL_DIR)/dsn_store_queue_props.sv \
 	$(FORMAL_DIR)/dsn_syndrome_store_props.sv \
+	$(FORMAL_DIR)/dsn_sc_arrival_props.sv \
 	$(FORMAL_DIR)/dsn_window_rmw_props.sv \
 	$(FORMAL_DIR)/dsn_window_departure_props.sv \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
