@@ -3,6 +3,7 @@ lemmas
 ports
 settled_32 settled
 settled_4 settled
+store_border
 settled_cover cover
 
 [options]
@@ -21,6 +22,7 @@ ports: -G LEMMAS=2 -G DEPTH=32
 settled_4: -G LEMMAS=0 -G DEPTH=4
 settled_32: -G LEMMAS=0 -G DEPTH=32
 cover: -G LEMMAS=0 -G DEPTH=32
+store_border: -G STORE_BORDER=1 -G DEPTH=32
 prep -top dsn_sched_route_props
 
 [files]

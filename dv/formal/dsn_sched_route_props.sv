@@ -8,6 +8,8 @@ module dsn_sched_route_props #(
     // Prove the lemmas on an arriving group (1) or on the output ports (2) instead of
     // assuming them
     parameter int unsigned LEMMAS = 0,
+    // Prove the router's half of the border to the store instead of the sums
+    parameter bit STORE_BORDER = 1'b0,
     // Check the counts of updates as well as their sums
     parameter bit COUNTS = 1'b1,
     // Assert the induction invariants
@@ -118,10 +120,10 @@ module dsn_sched_route_props #(
       .empty_o        (empty)
   );
 
-  // The router's half of the border to the store, which this proof drives. The other
-  // outputs of the scheduler at that border stay idle here. The lemma tasks, which keep no
-  // invariants, assume it instead.
-  localparam int unsigned STORE_ROLE = (LEMMAS == 0) ? dsn_link_pkg::LINK_DRIVER
+  // The router's half of the border to the store. The other outputs of the scheduler at
+  // that border stay idle here. The task that proves it keeps only the invariants that it
+  // needs, and the other tasks assume it.
+  localparam int unsigned STORE_ROLE = STORE_BORDER ? dsn_link_pkg::LINK_DRIVER
       : dsn_link_pkg::LINK_RECEIVER;
 
   dsn_border_sched_store #(
@@ -394,7 +396,7 @@ module dsn_sched_route_props #(
   end
 
   always_comb begin
-    if (LEMMAS == 0 && rst_n) begin
+    if (LEMMAS == 0 && !STORE_BORDER && rst_n) begin
       settled_p : assert (settled_ok);
       if (COUNTS) begin
         once_p : assert (once_ok);
@@ -674,20 +676,24 @@ module dsn_sched_route_props #(
   end
 
   always_comb begin
-    if (INVARIANTS && LEMMAS == 0 && rst_n) begin
+    if (INVARIANTS && LEMMAS == 0 && !STORE_BORDER && rst_n) begin
       held_sum_p : assert ((owed_sum ^ sent_sum) == held_value);
       if (COUNTS) begin
         held_count_p : assert (owed_tally - sent_tally == held_count);
       end
-      held_ranked_p : assert (held_ranked);
       pick_waves_p : assert (pick_waves_ok);
-      pointers_p :
-      assert (u_route.write_q == u_route.read_q + PTR_W'(u_route.level_q)
-                           && 32'(u_route.level_q) <= DEPTH);
+      out_quiet_p : assert (out_quiet || u_route.pick_valid_q || u_route.done_q);
+    end
+    if (INVARIANTS && LEMMAS == 0 && rst_n) begin
+      held_ranked_p : assert (held_ranked);
       flight_p :
       assert (32'(in_flight) == 32'(u_route.level_q) + 32'(u_route.pick_valid_q)
                          + 32'(u_route.done_q));
-      out_quiet_p : assert (out_quiet || u_route.pick_valid_q || u_route.done_q);
+      pointers_p :
+      assert (u_route.write_q == u_route.read_q + PTR_W'(u_route.level_q)
+                           && 32'(u_route.level_q) <= DEPTH);
+    end
+    if (INVARIANTS && STORE_BORDER && rst_n) begin
       slots_held_p : assert (slots_held_legal);
       ready_tracked_p : assert (ready_tracked);
     end

@@ -22,6 +22,7 @@ FORMAL_PROOFS := \
 	sc_arrival.sums_cover \
 	sched_route.settled_4 \
 	sched_route.ports \
+	sched_route.store_border \
 	window_departure.latency_64 \
 	bch_decoder.decode_formal \
 	window_departure.latency_100 \
