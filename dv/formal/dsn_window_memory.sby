@@ -1,10 +1,12 @@
 [tasks]
-order_bmc
+order_16 bmc
+order_20 bmc
 order_cover cover
 
 [options]
-~cover: mode bmc
-~cover: depth 20
+bmc: mode bmc
+order_16: depth 16
+order_20: depth 20
 cover: mode cover
 cover: depth 20
 

@@ -29,6 +29,8 @@ FORMAL_PROOFS := \
 	bch_decoder.order_full \
 	window_rmw.small \
 	sched_route.settled_cover \
+	window_memory.order_16 \
+	window_memory.order_cover \
 	sched_route.lemmas \
 	reset_sync.stages_2 \
 	reset_sync.stages_3 \
@@ -38,14 +40,16 @@ FORMAL_PROOFS := \
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
 # smaller depth, the store queue and the store with the target left free, the departure
-# proof left free, and the router at the core's buffer of 32 groups
+# proof left free, the router at the core's buffer of 32 groups, and the window order to a
+# greater depth
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
 	store_queue.target_free \
 	syndrome_store.target_free \
 	window_departure.latency_any \
-	sched_route.settled_32
+	sched_route.settled_32 \
+	window_memory.order_20
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
