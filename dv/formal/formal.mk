@@ -32,6 +32,8 @@ FORMAL_PROOFS := \
 	window_memory.order_16 \
 	window_memory.order_cover \
 	sched_route.lemmas \
+	sched_veto.flips \
+	sched_veto.flips_cover \
 	reset_sync.stages_2 \
 	reset_sync.stages_3 \
 	sched_issue.row_formal \
