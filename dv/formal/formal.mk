@@ -18,13 +18,20 @@ FORMAL_PROOFS := \
 	syndrome_store.target_free \
 	syndrome_store.store_cover \
 	sc_arrival.sums_cover \
-	sched_route.settled_5 \
+	sched_route.settled_4 \
+	sched_route.ports \
+	sched_route.store_border \
 	window_departure.latency_64 \
 	bch_decoder.decode_formal \
 	window_departure.latency_100 \
 	bch_decoder.order_full \
 	window_rmw.small \
 	sched_route.settled_cover \
+	window_memory.order_16 \
+	window_memory.order_cover \
+	sched_route.lemmas \
+	sched_veto.flips \
+	sched_veto.flips_cover \
 	reset_sync.stages_2 \
 	reset_sync.stages_3 \
 	sched_issue.row_formal \
@@ -33,7 +40,8 @@ FORMAL_PROOFS := \
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
 # smaller depth, the store queue and the store with fixed targets (which the free-target
-# proofs cover), the departure proof left free, and the router to a greater depth
+# proofs cover), the departure proof left free, the router at the core's buffer of 32
+# groups, and the window order to a greater depth
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
@@ -42,7 +50,8 @@ FORMAL_SLOW_PROOFS := \
 	syndrome_store.target_first \
 	syndrome_store.target_last \
 	window_departure.latency_any \
-	sched_route.settled_8
+	sched_route.settled_32 \
+	window_memory.order_20
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
@@ -65,6 +74,8 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/links/dsn_border_arrival_window.sv \
 	$(FORMAL_DIR)/links/dsn_border_arrival_store.sv \
 	$(FORMAL_DIR)/links/dsn_border_sched_store.sv \
+	$(FORMAL_DIR)/links/dsn_border_decoder_sched.sv \
+	$(FORMAL_DIR)/links/dsn_border_sched_window.sv \
 	rtl/dsn_sched_issue.sv \
 	rtl/dsn_sched_route.sv \
 	rtl/dsn_clock_gate.sv \
