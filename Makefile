@@ -65,6 +65,7 @@ include dv/model/model.mk
 include dv/unit/bch/unit.mk
 include dv/unit/rs/unit.mk
 include dv/unit/core/unit.mk
+include dv/unit/rxpath/unit.mk
 include dv/tb/tb.mk
 include dv/gate/gate.mk
 include dv/formal/formal.mk
