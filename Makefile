@@ -71,7 +71,7 @@ include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-TEST_TARGETS := test-model test-bch test-rs test-core test-top test-xstart
+TEST_TARGETS := test-model test-bch test-rs test-core test-rxpath test-top test-xstart
 
 # Each suite runs even when an earlier one fails, and the last line sums them.
 # TEST_PARALLEL=1 runs the suites in one job pool (make -jN, or JOBS slots), each with its
