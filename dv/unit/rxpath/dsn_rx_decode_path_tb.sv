@@ -373,6 +373,7 @@ module dsn_rx_decode_path_tb;
   logic next_unknown;
   int next_block;
   int next_row;
+  bit flush_with_word;
 
   task automatic idle(int cycles);
     repeat (cycles) @(negedge clk) begin
@@ -392,6 +393,8 @@ module dsn_rx_decode_path_tb;
     word_valid_ahead = 1'b0;
     @(negedge clk);
     word_now = 1'b1;
+    flush = flush_with_word;
+    flush_with_word = 1'b0;
     word_data = data;
     word_index = INDEX_W'(index);
     frame_index = FRAME_W'(frame);
@@ -464,7 +467,7 @@ module dsn_rx_decode_path_tb;
 
   // A far-end restart: a flush, then a new chain that locks after two frames at another
   // frame position
-  task automatic restart_stream(int rows_sent);
+  task automatic restart_stream(int rows_sent, bit with_word);
     block_t b;
     b = blocks[tx_block%RING];
     // part of a block, then the new stream
@@ -483,13 +486,17 @@ module dsn_rx_decode_path_tb;
     for (int r = 0; r < rows_sent; r++)
       send_word(WORD_GAP, b.sent[r], r, tx_frame, 1'b1, MODE_STAIRCASE, 1'b0, tx_block, r);
     tx_block++;
-    @(negedge clk);
-    flush = 1'b1;
-    word_valid_ahead = 1'b0;
-    word_now = 1'b0;
-    @(negedge clk);
-    flush = 1'b0;
-    idle(WORD_GAP);
+    // the flush comes alone or with the first word of the new stream
+    if (with_word) flush_with_word = 1'b1;
+    else begin
+      @(negedge clk);
+      flush = 1'b1;
+      word_valid_ahead = 1'b0;
+      word_now = 1'b0;
+      @(negedge clk);
+      flush = 1'b0;
+      idle(WORD_GAP);
+    end
     count_flushes++;
     tx_chain_open = 0;
     tx_frame = $urandom_range(MF_FRAMES - 1);
@@ -530,7 +537,8 @@ module dsn_rx_decode_path_tb;
         while (tx_frame != 0) send_block(MODE_STAIRCASE, 1'b1, 1'b0, -1, 0);
         for (int f = 0; f < MF_FRAMES; f++) send_block(MODE_RS, 1'b1, 1'b0, -1, 0);
       end
-      if (i == 2 * blocks_count / 3) restart_stream($urandom_range(1, N - 1));
+      // The flush comes with a word, as the border checker of the aligner's word stream asks
+      if (i == 2 * blocks_count / 3) restart_stream($urandom_range(1, N - 1), 1'b1);
       send_block(MODE_STAIRCASE, 1'b1, 1'b0, stop_row, stop_cycles);
     end
   endtask
@@ -641,6 +649,7 @@ module dsn_rx_decode_path_tb;
     word_valid_ahead = 1'b0;
     word_now = 1'b0;
     flush = 1'b0;
+    flush_with_word = 1'b0;
     word_data = '0;
     word_addr = '0;
     word_index = '0;

@@ -6,21 +6,25 @@ RXPATH_BUILD := $(BUILD)/rxpath
 RXPATH_SEED  ?= 1
 RXPATH_TOP   := dsn_rx_decode_path_tb
 
-RXPATH_FILES = $(FORMAL_PATH_RTL) dv/formal/dsn_rx_decode_path_formal.sv $(RXPATH_DIR)/$(RXPATH_TOP).sv
+RXPATH_LINKS := dv/formal/links
+RXPATH_BORDERS := $(RXPATH_LINKS)/dsn_border_arrival_window.sv $(RXPATH_LINKS)/dsn_border_arrival_store.sv \
+	$(RXPATH_LINKS)/dsn_border_sched_store.sv
+RXPATH_FILES = $(RXPATH_LINKS)/dsn_link_pkg.sv $(FORMAL_PATH_RTL) dv/formal/dsn_rx_decode_path_formal.sv \
+	$(RXPATH_BORDERS) $(RXPATH_DIR)/dsn_rx_decode_path_binds.sv $(RXPATH_DIR)/$(RXPATH_TOP).sv
 RXPATH_BIN   := $(RXPATH_BUILD)/obj/V$(RXPATH_TOP)
 
 .PHONY: test-rxpath rxpath-verilator rxpath-sim
 
-$(RXPATH_BIN): $(RXPATH_FILES) $(RXPATH_DIR)/unit.mk
+$(RXPATH_BIN): $(RXPATH_FILES) $(RXPATH_LINKS)/dsn_link_defs.svh $(RXPATH_DIR)/unit.mk
 	mkdir -p $(RXPATH_BUILD)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique \
-		--top-module $(RXPATH_TOP) --Mdir $(RXPATH_BUILD)/obj $(RXPATH_FILES) \
+		-I$(RXPATH_LINKS) --top-module $(RXPATH_TOP) --Mdir $(RXPATH_BUILD)/obj $(RXPATH_FILES) \
 		> $(RXPATH_BUILD)/build.log 2>&1 || { tail -n 30 $(RXPATH_BUILD)/build.log; exit 1; }
 
 $(RXPATH_BUILD)/files.f: $(RXPATH_FILES) $(RXPATH_DIR)/unit.mk
 	@mkdir -p $(RXPATH_BUILD)
-	@printf '%s\n' $(RXPATH_FILES) > $@
+	@printf '%s\n' +incdir+$(RXPATH_LINKS) $(RXPATH_FILES) > $@
 
 # Each run must print its own closing line, which a crash or a failed assertion never does
 rxpath-verilator: $(RXPATH_BIN)
