@@ -305,6 +305,107 @@ fewer errors on every seed that has any, so it stays. For reference, the
 older order ``d = 1, 3, 0, 2`` left 11 errors on ``ber-b`` at 4.5e-3 and
 P = 4.
 
+Invariants and how they are proved
+----------------------------------
+
+The requirements rest the decoder's correctness on three invariants:
+
+1. Every stored syndrome equals the syndrome recomputed from the stored bits.
+2. Every flip comes from a decoder result that leaves its component's
+   syndrome zero.
+3. Output order and latency never vary.
+
+A proof of the whole receive decode path in one wrapper would have to reach
+a block period plus a latency (128 + 256 cycles at the formal size), which
+the solvers cannot do. We therefore prove each unit on its own at the formal
+size (``DSN_CFG_FORMAL``) against the units around it, and join the results
+by assume-guarantee. Every property that one link assumes at a border is, in
+the same file, a property that the link on the other side of the border
+asserts. These shared checkers are in ``dv/formal/links``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Guarantee
+   * - 1, arrival unit
+     - The row states and column loads that it sends for a component add up
+       to the syndrome of the bits of the words it took in, which are the
+       words that the window memory stores
+   * - 2, scheduler, router and vetoes
+     - Every flip sent to the window memory comes from a corrected, not
+       vetoed decoder response, and the own and crossing deltas sent to the
+       store are the position states of exactly those flips, each once, to
+       the right set and component
+   * - 3, syndrome store
+     - Each component holds the XOR of what was sent to it
+   * - 4, window memory
+     - Each arriving word is stored as it came, each flip is applied exactly
+       once, and words depart in arrival order at arrival + *L*
+   * - 5, component decoder
+     - A corrected result's flips add up to the request state, so they leave
+       the component zero
+
+The invariants follow from the guarantees like this:
+
+* Invariant 1. By link 3 a component holds the XOR of what it was sent. By
+  links 1 and 2 that is the syndrome of the words that arrived plus the
+  states of the flips that were sent to the window memory. By link 4 the
+  stored bits are exactly those words with those flips applied, once each.
+* Invariant 2. By link 2 every flip belongs to a corrected response that no
+  veto touched, and by link 5 such a response leaves the state that was
+  decoded at zero. Invariant 1 makes that state the state of the stored
+  bits.
+* Invariant 3. Link 4 alone, since departure is timed from arrival and the
+  decoding never holds a word back.
+
+The assumptions each link makes are these. The store (3) assumes of the
+scheduler that every slot it names is one of the five, that updates come
+only within the ready margin of their lane, and that a slot is cleared only
+while no update for it is queued (``dsn_border_sched_store``); link 2 asserts
+the same three. The store assumes of the arrival unit that only the row
+inputs in use carry rows, one a store lane a cycle, and that a column load
+comes with its block's completion (``dsn_border_arrival_store``); link 1
+asserts them. The scheduler (2) assumes of the decoder that a corrected
+response explains its request (link 5 asserts it), and the window memory (4)
+assumes of the scheduler that it offers each flip once (link 2 asserts it).
+
+The data flow has one loop: the scheduler reads a state from the store,
+the decoder decodes it, and the scheduler sends the deltas back to the
+store. The chain is still not circular, because no property on that loop
+says anything about the values that the store holds. The decoder's
+guarantee holds for any request state, the scheduler's holds for any state
+it reads and any response that explains its request, and the store's holds
+for any values sent to it. The border properties on the loop are about
+slots, margins and clears, and each is proved on its driving side with the
+other side left free (the scheduler proves the ready margin for any lane
+ready sequence, for example). Invariant 1, the only statement about stored
+values, is a conclusion of the chain and is assumed by no link.
+
+Two things sit outside the chain. The word stream from the aligner is
+assumed by both the arrival unit and the window memory and is not proved,
+because the aligner is not part of the formal-size path; the path
+simulation below checks it (``dsn_border_arrival_window``). The
+scheduler's choice of which decodes to issue, and whether the decoding
+converges, play no part in the three invariants and are not proved here.
+``dv/formal/README.rst`` gives each link proof with its engine, depth and
+time, and says what is bounded or still open.
+
+The whole path is also run in simulation at the formal size
+(``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random
+staircase blocks with random bit errors and short bursts through
+``dv/formal/dsn_rx_decode_path_formal.sv``, with gaps, a line stop, an RS
+multiframe and the switch back, a flush with a restart at another frame
+position and resets under traffic, at the default, the smallest and a long
+*L*. It keeps its own copy of the window bits, written from the interface
+specification (the small code and layout), and applies every flip that the
+window memory takes. It checks invariant 1 for every component of every
+set whose two blocks it holds whole, in every cycle in which the store
+queues are empty and no decode or flip has been in flight for 16 cycles,
+invariant 2 at every flip group, and invariant 3 with the stored data and
+frame fields at every departure. The border checkers are bound in with every
+property asserted. It runs in Verilator and in the project's simulator.
+
 Budgets
 -------
 
