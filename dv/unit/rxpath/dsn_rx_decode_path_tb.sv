@@ -537,8 +537,8 @@ module dsn_rx_decode_path_tb;
         while (tx_frame != 0) send_block(MODE_STAIRCASE, 1'b1, 1'b0, -1, 0);
         for (int f = 0; f < MF_FRAMES; f++) send_block(MODE_RS, 1'b1, 1'b0, -1, 0);
       end
-      // The flush comes with a word, as the border checker of the aligner's word stream asks
-      if (i == 2 * blocks_count / 3) restart_stream($urandom_range(1, N - 1), 1'b1);
+      // flushes alone and with the first word of the new stream, in turn
+      if (i == 2 * blocks_count / 3) restart_stream($urandom_range(1, N - 1), count_flushes % 2 == 1);
       send_block(MODE_STAIRCASE, 1'b1, 1'b0, stop_row, stop_cycles);
     end
   endtask

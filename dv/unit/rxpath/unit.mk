@@ -17,7 +17,7 @@ RXPATH_BIN   := $(RXPATH_BUILD)/obj/V$(RXPATH_TOP)
 
 $(RXPATH_BIN): $(RXPATH_FILES) $(RXPATH_LINKS)/dsn_link_defs.svh $(RXPATH_DIR)/unit.mk
 	mkdir -p $(RXPATH_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	OBJCACHE=$(OBJCACHE) $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique \
 		-I$(RXPATH_LINKS) --top-module $(RXPATH_TOP) --Mdir $(RXPATH_BUILD)/obj $(RXPATH_FILES) \
 		> $(RXPATH_BUILD)/build.log 2>&1 || { tail -n 30 $(RXPATH_BUILD)/build.log; exit 1; }
@@ -61,3 +61,9 @@ test-rxpath:
 	done; \
 	echo "$$known known issues failed as listed"; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# The test against the planted faults of faults.tsv, each on a copy of the tree under
+# $(BUILD)/rxpath-faults. Outside make test.
+.PHONY: rxpath-faults
+rxpath-faults:
+	$(PYTHON) $(RXPATH_DIR)/run_faults.py $(BUILD) $(JOBS)
