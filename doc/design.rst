@@ -406,6 +406,35 @@ invariant 2 at every flip group, and invariant 3 with the stored data and
 frame fields at every departure. The border checkers are bound in with every
 property asserted. It runs in Verilator and in the project's simulator.
 
+To see that the testbench can fail, ``make rxpath-faults`` runs it on copies
+of the tree under ``build/rxpath-faults``, each with one line of the RTL
+changed as listed in ``dv/unit/rxpath/faults.tsv``. These are deliberate
+test bugs, never applied to the product. A fault counts as caught only when
+its copy builds and a check of the testbench or an assertion fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Unit
+     - Caught by
+   * - Every word departs one cycle late
+     - ``dsn_window_departure``
+     - Invariant 3, both simulators
+   * - A crossing delta into the older set goes to the newer one
+     - ``dsn_sched_route``
+     - Invariant 1, both simulators
+   * - The flips of a run are applied twice
+     - ``dsn_window_rmw``
+     - Stored data at departure, both simulators
+   * - A vetoed result is applied
+     - ``dsn_sched_veto``
+     - Stored data at departure and flips into departed words, both
+       simulators
+   * - An arrival row state goes to the next component
+     - ``dsn_sc_arrival``
+     - Invariant 1, both simulators
+
 Budgets
 -------
 
@@ -446,6 +475,8 @@ build. Those start from random register values. It also starts the RTL of
 both builds from unknown values in the simulator and runs reset and a short
 stretch of traffic with every assertion on (``test-xstart``, described with
 the gate-level simulation in ``doc/implementation.rst``).
+``test-rxpath`` runs the receive decode path at the formal size in both
+simulators, with the checks of the three invariants described above.
 
 Coverage
 ~~~~~~~~

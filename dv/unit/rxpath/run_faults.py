@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Run the receive decode path test on copies of the tree, each with one planted fault."""
+"""Run the receive decode path test on copies of the tree, each with one planted fault.
+
+Arguments: build folder, parallel runs, and optionally the fault ids to run.
+"""
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -47,8 +50,10 @@ def run_fault(row, build):
 def main() -> int:
     build = sys.argv[1] if len(sys.argv) > 1 else "build"
     jobs = int(sys.argv[2]) if len(sys.argv) > 2 else 2
+    picked = sys.argv[3:]
+    rows = [row for row in read_table() if not picked or row[0] in picked]
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_fault(row, Path(build).resolve()), read_table()))
+        results = list(pool.map(lambda row: run_fault(row, Path(build).resolve()), rows))
     status = 0
     for ident, verdict, what in results:
         print(f"{ident}  {verdict:28}  {what}")

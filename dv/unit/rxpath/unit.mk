@@ -63,7 +63,7 @@ test-rxpath:
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # The test against the planted faults of faults.tsv, each on a copy of the tree under
-# $(BUILD)/rxpath-faults. Outside make test.
+# $(BUILD)/rxpath-faults, or only the ids in FAULTS. Outside make test.
 .PHONY: rxpath-faults
 rxpath-faults:
-	$(PYTHON) $(RXPATH_DIR)/run_faults.py $(BUILD) $(JOBS)
+	$(PYTHON) $(RXPATH_DIR)/run_faults.py $(BUILD) $(JOBS) $(FAULTS)

@@ -35,7 +35,7 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the full and the lite build, and on the decode core at the formal size (`lint-formal`) |
 | `make elab` | Synthesis elaboration checks on both builds: no latch, loop, undriven or multiply driven net, and no read past the end of an array |
 | `make formal` | SymbiYosys proofs (`dv/formal/README.rst` lists them) and their concurrent forms in two simulators |
-| `make test` | Model self-tests and cross-checks, the decoder, RS and decode-core unit benches, the top-level tests on both builds with coverage counters, and a reset and short traffic run of both builds started from unknown state in the simulator with every assertion on (`test-xstart`) |
+| `make test` | Model self-tests and cross-checks, the decoder, RS and decode-core unit benches, the receive decode path at the formal size in both simulators (`test-rxpath`), the top-level tests on both builds with coverage counters, and a reset and short traffic run of both builds started from unknown state in the simulator with every assertion on (`test-xstart`) |
 | `make coverage` | Line, branch and cover-point coverage merged from the runs of `make test`, judged against 90% |
 | `make mutants` | The mutant table, each row on a copy of the tree against its named tests |
 | `make model-ber` | Model-only runs at and above the operating point (outside CI) |
