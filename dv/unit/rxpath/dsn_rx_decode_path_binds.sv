@@ -26,9 +26,9 @@ bind dsn_rx_decode_path_formal dsn_border_arrival_store #(
 );
 
 bind dsn_syndrome_store dsn_border_sched_store #(
-    .CFG(dsn_fec_pkg::DSN_CFG_FORMAL),
+    .CFG  (dsn_fec_pkg::DSN_CFG_FORMAL),
     .upd_t(dsn_formal_pkg::store_upd_t),
-    .ROLE(dsn_link_pkg::LINK_SIM)
+    .ROLE (dsn_link_pkg::LINK_SIM)
 ) u_border_sched_store (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -43,8 +43,8 @@ module dsn_rx_decode_path_tb;
       state_t state;
       state = '0;
       if (p <= 29) begin
-        state[4:0] = gf_exp[(29 - p) % 31];
-        state[9:5] = gf_exp[(3 * (29 - p)) % 31];
+        state[4:0] = gf_exp[(29-p)%31];
+        state[9:5] = gf_exp[(3*(29-p))%31];
       end
       if (p < 16 || p == 30) state[10] = 1'b1;
       if ((p >= 16 && p <= 29) || p == 31) state[11] = 1'b1;
@@ -165,60 +165,60 @@ module dsn_rx_decode_path_tb;
 
   // Blocks as sent and as stored, in a ring by sequence number
   typedef struct {
-    int          number;
-    int          tag;
-    bit          staircase;
-    bit          chain_start;   // first staircase block after an RS stretch
-    bit          follows;       // the block before it is the one before it in the same chain
-    bit          whole;
-    bit          complete;
-    int          rows_in;
-    int          epoch;         // resets and flushes seen before its first word
-    longint      complete_cycle;
-    word_t       sent[N];
-    word_t       stored[N];
+    int     number;
+    int     tag;
+    bit     staircase;
+    bit     chain_start;     // first staircase block after an RS stretch
+    bit     follows;         // the block before it is the one before it in the same chain
+    bit     whole;
+    bit     complete;
+    int     rows_in;
+    int     epoch;           // resets and flushes seen before its first word
+    longint complete_cycle;
+    word_t  sent[N];
+    word_t  stored[N];
   } block_t;
 
   block_t blocks[RING];
 
   // Window words, by address
   typedef struct {
-    bit          live;
-    int          block;
-    int          row;
-    longint      arrival;
-    longint      order;
+    bit                 live;
+    int                 block;
+    int                 row;
+    longint             arrival;
     logic [INDEX_W-1:0] index;
     logic [FRAME_W-1:0] frame;
-    logic        locked;
-    fec_mode_e   mode;
-    logic        unknown;
+    logic               locked;
+    fec_mode_e          mode;
+    logic               unknown;
   } slot_word_t;
 
-  slot_word_t window[WIN_WORDS];
+  slot_word_t window                                   [WIN_WORDS];
 
   // Checker state
-  longint cycle;
-  longint arrivals;         // words since reset
-  longint departed;         // words that left since reset
-  int     epoch;
-  int     newest_block;
-  int     errors;
-  int     quiet_run;
-  int     lat_value;
+  longint     cycle;
+  longint     arrivals;  // words since reset
+  longint     departed;  // words that left since reset
+  int         epoch;
+  int         newest_block;
+  int         errors;
+  int         quiet_run;
+  int         lat_value;
 
   // Counts that show what the run exercised
-  int count_flips;
-  int count_groups;
-  int count_departures;
-  int count_early;
-  int count_state_checks;
-  int count_set_checks;
-  int count_flushes;
-  int count_chain_starts;
-  int count_resets;
-  int count_stops;
-  int count_bad_flag_rows;
+  int         count_flips;
+  int         count_groups;
+  int         count_departures;
+  int         count_early;
+  int         count_state_checks;
+  int         count_set_checks;
+  int         count_flushes;
+  int         count_chain_starts;
+  int         count_resets;
+  int         count_stops;
+  int         count_bad_flag_rows;
+  int         count_overruns;
 
   function automatic void fail(string what);
     errors++;
@@ -232,7 +232,7 @@ module dsn_rx_decode_path_tb;
     block_t previous;
     word_t rows[N];
     current = blocks[k%RING];
-    state = row_half(current.stored[c]);
+    state   = row_half(current.stored[c]);
     if (!current.chain_start) begin
       previous = blocks[(k+RING-1)%RING];
       rows = previous.stored;
@@ -259,7 +259,8 @@ module dsn_rx_decode_path_tb;
     block_t current;
     block_t previous;
     current = blocks[k%RING];
-    if (current.number != k || !current.whole || !current.complete || current.epoch != epoch) return 0;
+    if (current.number != k || !current.whole || !current.complete || current.epoch != epoch)
+      return 0;
     if (cycle < current.complete_cycle + SETTLE) return 0;
     if (k < newest_block - 4) return 0;
     if (current.chain_start) return 1;
@@ -283,12 +284,13 @@ module dsn_rx_decode_path_tb;
       if (!tag_mapped[tag] || busy[tag_slot[tag]]) continue;
       shared = 0;
       for (int other = 0; other < TAG_COUNT; other++)
-        if (other != tag && tag_mapped[other] && tag_slot[other] == tag_slot[tag]) shared = 1;
+      if (other != tag && tag_mapped[other] && tag_slot[other] == tag_slot[tag]) shared = 1;
       if (shared) continue;
       // newest block with this tag
       k = -1;
       for (int i = 0; i < RING; i++)
-        if (blocks[i].number >= 0 && blocks[i].tag == tag && blocks[i].number > k) k = blocks[i].number;
+      if (blocks[i].number >= 0 && blocks[i].tag == tag && blocks[i].number > k)
+        k = blocks[i].number;
       if (k < 0 || !set_known(k)) continue;
       count_set_checks++;
       for (int c = 0; c < N; c++) begin
@@ -298,8 +300,14 @@ module dsn_rx_decode_path_tb;
         got = stored_state(int'(tag_slot[tag]), c);
         count_state_checks++;
         if (got !== expect_state)
-          fail($sformatf("set %0d (tag %0d) component %0d stores %03x, its bits give %03x", k, tag, c,
-                         got, expect_state));
+          fail($sformatf(
+               "set %0d (tag %0d) component %0d stores %03x, its bits give %03x",
+               k,
+               tag,
+               c,
+               got,
+               expect_state
+               ));
       end
     end
   endtask
@@ -329,8 +337,14 @@ module dsn_rx_decode_path_tb;
       end
       found = good;
     end
-    if (!found) fail($sformatf("flip group of %0d flips, first at block %0d row %0d bit %0d, leaves no set zero",
-                               count, block_of[0], row_of[0], col_of[0]));
+    if (!found)
+      fail($sformatf(
+           "flip group of %0d flips, first at block %0d row %0d bit %0d, leaves no set zero",
+           count,
+           block_of[0],
+           row_of[0],
+           col_of[0]
+           ));
   endtask
 
   // Invariant 3 and the stored data: the oldest word departs at min(t + L, arrival of the
@@ -349,14 +363,17 @@ module dsn_rx_decode_path_tb;
       data = blocks[word.block%RING].stored[word.row];
       count_departures++;
       if (forced && !due) count_early++;
-      if (!client_valid) fail($sformatf("word %0d (arrived %0d) did not depart", departed, word.arrival));
+      if (!client_valid)
+        fail($sformatf("word %0d (arrived %0d) did not depart", departed, word.arrival));
       else begin
         if (client_data !== data)
-          fail($sformatf("word %0d departs with %04x, stored bits %04x", departed, client_data, data));
+          fail($sformatf("word %0d departs with %04x, stored bits %04x", departed, client_data, data
+               ));
         if (client_index !== word.index || client_frame !== word.frame || client_mf_locked !== word.locked
             || client_mode !== word.mode || client_mode_unknown !== word.unknown)
           fail($sformatf("word %0d departs with other frame fields", departed));
-        if (client_early !== (forced && !due)) fail($sformatf("word %0d early flag %0b", departed, client_early));
+        if (client_early !== (forced && !due))
+          fail($sformatf("word %0d early flag %0b", departed, client_early));
       end
       window[address].live = 0;
       departed++;
@@ -376,15 +393,16 @@ module dsn_rx_decode_path_tb;
   bit flush_with_word;
 
   task automatic idle(int cycles);
-    repeat (cycles) @(negedge clk) begin
-      word_valid_ahead = 1'b0;
-      word_now = 1'b0;
-      flush = 1'b0;
-    end
+    repeat (cycles)
+      @(negedge clk) begin
+        word_valid_ahead = 1'b0;
+        word_now = 1'b0;
+        flush = 1'b0;
+      end
   endtask
 
-  task automatic send_word(int gap, word_t data, int index, int frame, bit locked, fec_mode_e word_mode,
-                           bit unknown, int block, int row);
+  task automatic send_word(int gap, word_t data, int index, int frame, bit locked,
+                           fec_mode_e word_mode, bit unknown, int block, int row);
     @(negedge clk);
     word_valid_ahead = 1'b1;
     word_now = 1'b0;
@@ -408,13 +426,14 @@ module dsn_rx_decode_path_tb;
   endtask
 
   // Transmit side: staircase blocks with random information bits and channel errors
-  int  tx_block;       // sequence number of the next block
-  int  tx_frame;       // frame index of the next block
-  bit  tx_chain_open;  // the previous block is staircase data of the running chain
-  word_t tx_prev[N];
-  int  ber_per_mille;
+  int    tx_block;  // sequence number of the next block
+  int    tx_frame;  // frame index of the next block
+  bit    tx_chain_open;  // the previous block is staircase data of the running chain
+  word_t tx_prev                                                                     [N];
+  int    ber_per_mille;
 
-  task automatic send_block(fec_mode_e block_mode, bit locked, bit unknown, int stop_row, int stop_cycles);
+  task automatic send_block(fec_mode_e block_mode, bit locked, bit unknown, int stop_row,
+                            int stop_cycles);
     block_t b;
     int errors_left;
     b.number = tx_block;
@@ -446,7 +465,8 @@ module dsn_rx_decode_path_tb;
       word_t received;
       int gap;
       received = b.sent[r];
-      for (int i = 0; i < WORD_BITS; i++) if ($urandom_range(999) < ber_per_mille) received[i] = ~received[i];
+      for (int i = 0; i < WORD_BITS; i++)
+      if ($urandom_range(999) < ber_per_mille) received[i] = ~received[i];
       // a short burst now and then
       if ($urandom_range(199) == 0) begin
         int start;
@@ -538,7 +558,8 @@ module dsn_rx_decode_path_tb;
         for (int f = 0; f < MF_FRAMES; f++) send_block(MODE_RS, 1'b1, 1'b0, -1, 0);
       end
       // flushes alone and with the first word of the new stream, in turn
-      if (i == 2 * blocks_count / 3) restart_stream($urandom_range(1, N - 1), count_flushes % 2 == 1);
+      if (i == 2 * blocks_count / 3)
+        restart_stream($urandom_range(1, N - 1), count_flushes % 2 == 1);
       send_block(MODE_STAIRCASE, 1'b1, 1'b0, stop_row, stop_cycles);
     end
   endtask
@@ -546,8 +567,8 @@ module dsn_rx_decode_path_tb;
   // Checker
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrivals = 0;
-      departed = 0;
+      arrivals  = 0;
+      departed  = 0;
       quiet_run = 0;
       for (int a = 0; a < WIN_WORDS; a++) window[a].live = 0;
       epoch = epoch + 1;
@@ -562,8 +583,8 @@ module dsn_rx_decode_path_tb;
       if (flips_taken) begin
         int count;
         int block_of[FLIPS];
-        int row_of[FLIPS];
-        int col_of[FLIPS];
+        int row_of  [FLIPS];
+        int col_of  [FLIPS];
         count = 0;
         for (int f = 0; f < FLIPS; f++) begin
           if (!flip_valid[f]) continue;
@@ -572,13 +593,16 @@ module dsn_rx_decode_path_tb;
             continue;
           end
           block_of[count] = window[flip_addr[f]].block;
-          row_of[count] = window[flip_addr[f]].row;
-          col_of[count] = int'(flip_bit[f]);
+          row_of[count]   = window[flip_addr[f]].row;
+          col_of[count]   = int'(flip_bit[f]);
           if (!blocks[block_of[count]%RING].whole)
             fail($sformatf("flip into block %0d, which is not whole", block_of[count]));
           if (cycle + F_LEAD > window[flip_addr[f]].arrival + lat_value)
-            fail($sformatf("flip into word of block %0d row %0d less than F_LEAD previous it departs",
-                           block_of[count], row_of[count]));
+            fail($sformatf(
+                 "flip into word of block %0d row %0d less than F_LEAD previous it departs",
+                 block_of[count],
+                 row_of[count]
+                 ));
           blocks[block_of[count]%RING].stored[row_of[count]][col_of[count]] ^= 1'b1;
           count++;
           count_flips++;
@@ -600,7 +624,6 @@ module dsn_rx_decode_path_tb;
         window[address].block = next_block;
         window[address].row = next_row;
         window[address].arrival = cycle;
-        window[address].order = arrivals;
         window[address].index = word_index;
         window[address].frame = frame_index;
         window[address].locked = mf_locked;
@@ -620,12 +643,15 @@ module dsn_rx_decode_path_tb;
 
       check_store();
       if (flags_valid) count_bad_flag_rows += $countones(bad_row);
+      if (overrun) count_overruns++;
       cycle = cycle + 1;
     end
   end
 
   // Bound on the run
-  always @(posedge clk) if (cycle > CYCLE_LIMIT) $fatal(1, "cycle watchdog: the run did not end by %0d cycles", CYCLE_LIMIT);
+  always @(posedge clk)
+    if (cycle > CYCLE_LIMIT)
+      $fatal(1, "cycle watchdog: the run did not end by %0d cycles", CYCLE_LIMIT);
 
   initial begin
     int segment_latency[3];
@@ -644,6 +670,7 @@ module dsn_rx_decode_path_tb;
     count_resets = 0;
     count_stops = 0;
     count_bad_flag_rows = 0;
+    count_overruns = 0;
     for (int i = 0; i < RING; i++) blocks[i].number = -1;
     rst_n = 1'b0;
     word_valid_ahead = 1'b0;
@@ -679,10 +706,14 @@ module dsn_rx_decode_path_tb;
     if (count_departures == 0) fail("no word departed");
     if (count_early == 0) fail("no word departed early");
     if (count_flushes == 0 || count_chain_starts == 0) fail("no flush or chain start");
-    $display("cycles %0d, flips %0d in %0d groups, departures %0d (%0d early), set checks %0d, state checks %0d",
-             cycle, count_flips, count_groups, count_departures, count_early, count_set_checks, count_state_checks);
-    $display("resets %0d, flushes %0d, chain starts %0d, line stops %0d, flagged rows %0d",
-             count_resets, count_flushes, count_chain_starts, count_stops, count_bad_flag_rows);
+    $display(
+        "cycles %0d, flips %0d in %0d groups, departures %0d (%0d early), set checks %0d, state checks %0d",
+        cycle, count_flips, count_groups, count_departures, count_early, count_set_checks,
+        count_state_checks);
+    $display(
+        "resets %0d, flushes %0d, chain starts %0d, line stops %0d, flagged rows %0d, overruns %0d",
+        count_resets, count_flushes, count_chain_starts, count_stops, count_bad_flag_rows,
+        count_overruns);
     if (errors == 0) $display("1 passed, 0 failed");
     else begin
       $display("0 passed, 1 failed");

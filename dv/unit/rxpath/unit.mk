@@ -19,6 +19,7 @@ $(RXPATH_BIN): $(RXPATH_FILES) $(RXPATH_LINKS)/dsn_link_defs.svh $(RXPATH_DIR)/u
 	mkdir -p $(RXPATH_BUILD)
 	OBJCACHE=$(OBJCACHE) $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 		-I$(RXPATH_LINKS) --top-module $(RXPATH_TOP) --Mdir $(RXPATH_BUILD)/obj $(RXPATH_FILES) \
 		> $(RXPATH_BUILD)/build.log 2>&1 || { tail -n 30 $(RXPATH_BUILD)/build.log; exit 1; }
 
