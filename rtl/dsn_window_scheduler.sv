@@ -31,9 +31,12 @@ module dsn_window_scheduler #(
 ) (
     input logic clk,
     input logic rst_n,
+    // Only the framing fields of the word and the tag of the column load are read here.
+    // verilator lint_off UNUSEDSIGNAL
     input rx_word_t word_i,
     input blk_event_t complete_i,
     input col_load_t col_load_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [LATENCY_W-1:0] latency_i,
     input logic [3:0] passes_i,
     input logic [3:0] veto_passes_i,
@@ -107,6 +110,24 @@ module dsn_window_scheduler #(
     logic [DEC_TAG_W-1:0] dec_tag;
   } issue_ctx_t;
 
+  // Input registers. The period logic takes the framing fields of the word and the tag of a
+  // column load a cycle late, so every period and block time here runs one cycle behind the
+  // aligner and the arrival unit. The data and the column states are not taken.
+  rx_word_t   word_q;
+  blk_event_t col_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q      <= '0;
+      col_event_q <= '0;
+    end else begin
+      word_q            <= word_i;
+      word_q.data       <= '0;
+      col_event_q.valid <= col_load_i.valid;
+      col_event_q.block <= col_load_i.block;
+    end
+  end
+
   // Periods and blocks
   cycle_t                                      cycle;
   logic                                        period_start;
@@ -138,14 +159,14 @@ module dsn_window_scheduler #(
   dsn_sched_period #(
       .CFG(CFG),
       .rx_word_t(rx_word_t),
-      .col_load_t(col_load_t),
+      .col_load_t(blk_event_t),
       .blk_event_t(blk_event_t)
   ) u_period (
       .clk(clk),
       .rst_n(rst_n),
-      .word_i(word_i),
+      .word_i(word_q),
       .complete_i(complete_i),
-      .col_load_i(col_load_i),
+      .col_load_i(col_event_q),
       .latency_i(latency_i),
       .cycle_o(cycle),
       .period_start_o(period_start),
@@ -404,21 +425,24 @@ module dsn_window_scheduler #(
     end
   end
 
-  // Every flip of a period has landed by s + T_SCHED, also in an overrun. Crossing updates into
+  // Every flip of a period has landed by s + T_SCHED, also in an overrun. The period logic
+  // sees s WORD_DELAY cycles late. Crossing updates into
   // a set that is not frozen may still be queued then, so they are checked only after a
   // sequence that ended in time.
   flips_landed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      assert_started_q && assert_since_start == cycle_t'(T_SCHED) |-> flips_idle_i && addr_empty);
+      assert_started_q && assert_since_start == cycle_t'(T_SCHED - WORD_DELAY)
+      |-> flips_idle_i && addr_empty);
 
   updates_landed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED)
+      assert_started_q && seq_idle && assert_since_start == cycle_t'(T_SCHED - WORD_DELAY)
       |-> route_empty && queues_empty_i);
 
   no_flip_late_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      assert_started_q && flip_valid_o |-> assert_since_start < cycle_t'(T_SCHED) || !seq_idle);
+      assert_started_q && flip_valid_o
+      |-> assert_since_start < cycle_t'(T_SCHED - WORD_DELAY) || !seq_idle);
 
   decoders_clocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) (|resp_i[0].valid) |-> dec_enable_o);
