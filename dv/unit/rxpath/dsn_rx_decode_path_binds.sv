@@ -16,7 +16,8 @@ bind dsn_rx_decode_path_formal dsn_border_arrival_store #(
     .row_syn_t(dsn_formal_pkg::row_syn_t),
     .col_load_t(dsn_formal_pkg::col_load_t),
     .blk_event_t(dsn_formal_pkg::blk_event_t),
-    .ROLE(dsn_link_pkg::LINK_SIM)
+    .ROLE(dsn_link_pkg::LINK_SIM),
+    .LOAD_LAG(1)
 ) u_border_arrival_store (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -43,4 +44,28 @@ bind dsn_syndrome_store dsn_border_sched_store #(
     .arriving_slot(arriving_slot_i),
     .lane_ready   (lane_ready_o),
     .slot_busy    (slot_busy_o)
+);
+
+bind dsn_bch_decoder dsn_border_decoder_sched #(
+    .CFG(dsn_fec_pkg::DSN_CFG_FORMAL),
+    .req_t(dsn_fec_pkg::bch_req_t),
+    .resp_t(dsn_fec_pkg::bch_resp_t),
+    .ROLE(dsn_link_pkg::LINK_SIM)
+) u_border_decoder_sched (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (req_i),
+    .resp (resp_o)
+);
+
+bind dsn_window_memory dsn_border_sched_window #(
+    .CFG(dsn_fec_pkg::DSN_CFG_FORMAL),
+    .flip_t(dsn_formal_pkg::flip_t),
+    .ROLE(dsn_link_pkg::LINK_SIM)
+) u_border_sched_window (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flip      (sc_flip_i),
+    .flip_valid(sc_flip_valid_i),
+    .flip_ready(sc_flip_ready_o)
 );

@@ -8,7 +8,8 @@ RXPATH_TOP   := dsn_rx_decode_path_tb
 
 RXPATH_LINKS := dv/formal/links
 RXPATH_BORDERS := $(RXPATH_LINKS)/dsn_border_arrival_window.sv $(RXPATH_LINKS)/dsn_border_arrival_store.sv \
-	$(RXPATH_LINKS)/dsn_border_sched_store.sv
+	$(RXPATH_LINKS)/dsn_border_sched_store.sv $(RXPATH_LINKS)/dsn_border_decoder_sched.sv \
+	$(RXPATH_LINKS)/dsn_border_sched_window.sv
 RXPATH_FILES = $(RXPATH_LINKS)/dsn_link_pkg.sv $(FORMAL_PATH_RTL) dv/formal/dsn_rx_decode_path_formal.sv \
 	$(RXPATH_BORDERS) $(RXPATH_DIR)/dsn_rx_decode_path_binds.sv $(RXPATH_DIR)/$(RXPATH_TOP).sv
 RXPATH_BIN   := $(RXPATH_BUILD)/obj/V$(RXPATH_TOP)
