@@ -421,16 +421,39 @@ The invariants follow from the guarantees like this:
 * Invariant 3. Link 4 alone, since departure is timed from arrival and the
   decoding never holds a word back.
 
-The assumptions each link makes are these. The store (3) assumes of the
-scheduler that every slot it names is one of the five, that updates come
-only within the ready margin of their lane, and that a slot is cleared only
-while no update for it is queued (``dsn_border_sched_store``); link 2 asserts
-the same three. The store assumes of the arrival unit that only the row
-inputs in use carry rows, one a store lane a cycle, and that a column load
-comes with its block's completion (``dsn_border_arrival_store``); link 1
-asserts them. The scheduler (2) assumes of the decoder that a corrected
-response explains its request (link 5 asserts it), and the window memory (4)
-assumes of the scheduler that it offers each flip once (link 2 asserts it).
+Each border has one checker module in ``dv/formal/links``. Its properties
+are asserted in the proof of the link that drives the border and assumed in
+the proof of the link that takes it, and the path simulation asserts all of
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Border
+     - Properties
+     - Asserted by
+     - Assumed by
+   * - Aligner to arrival unit and window memory
+       (``dsn_border_arrival_window``)
+     - ``addr_next``, ``valid_ahead``
+     - Simulation only, because the aligner is not part of the path
+     - Link 1
+   * - Arrival unit to store (``dsn_border_arrival_store``)
+     - ``rows_used``, ``rows_fit``, ``load_with_complete``
+     - Link 1
+     - Link 3
+   * - Scheduler to store (``dsn_border_sched_store``)
+     - ``upd_in_margin``, ``slots_legal``, ``clear_idle``
+     - Link 2, for the router's crossing updates only
+     - Link 3
+   * - Decoder to scheduler (``dsn_border_decoder_sched``)
+     - ``order_valid``, ``order_tag``, ``shape``, ``explains``
+     - Link 5
+     - Link 2
+   * - Scheduler to window memory (``dsn_border_sched_window``)
+     - ``flip_hold``, ``flip_shape``
+     - Simulation only
+     - Link 4
 
 The data flow has one loop: the scheduler reads a state from the store,
 the decoder decodes it, and the scheduler sends the deltas back to the
@@ -439,19 +462,24 @@ says anything about the values that the store holds. The decoder's
 guarantee holds for any request state, the scheduler's holds for any state
 it reads and any response that explains its request, and the store's holds
 for any values sent to it. The border properties on the loop are about
-slots, margins and clears, and each is proved on its driving side with the
-other side left free (the scheduler proves the ready margin for any lane
-ready sequence, for example). Invariant 1, the only statement about stored
-values, is a conclusion of the chain and is assumed by no link.
+slots, margins, clears and the shape of responses, and each is proved on
+its driving side with the other side left free (the router proves the
+ready margin for any lane ready sequence, for example). Invariant 1, the
+only statement about stored values, is a conclusion of the chain and is
+assumed by no link.
 
-Two things sit outside the chain. The word stream from the aligner is
-assumed by both the arrival unit and the window memory and is not proved,
-because the aligner is not part of the formal-size path; the path
-simulation below checks it (``dsn_border_arrival_window``). The
+Not every link is proved yet, so the chain has gaps, and we list them here.
+The arrival unit (1), the store (3) and the decoder (5) are proved
+unbounded. Of link 2, only the router is proved, unbounded for its crossing deltas
+with a buffer of four groups, where the core builds it with 32. The veto stage, the own deltas, the column-load and clear slots and
+the flips sent to the window memory have no proof, so ``clear_idle`` and the
+scheduler to window memory border are checked in simulation only. Of link 4,
+the flip queue of a macro (``window_rmw``) and the departure timing
+(``window_departure``) are proved on their own, but the order of words across
+the banks, the arrival buffer and the early departure are not. The
 scheduler's choice of which decodes to issue, and whether the decoding
-converges, play no part in the three invariants and are not proved here.
-``dv/formal/README.rst`` gives each link proof with its engine, depth and
-time, and says what is bounded or still open.
+converges, play no part in the three invariants and are not proved.
+``dv/formal/README.rst`` gives each proof with its engine, depth and time.
 
 The whole path is also run in simulation at the formal size
 (``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random
