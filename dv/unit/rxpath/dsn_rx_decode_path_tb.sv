@@ -176,6 +176,7 @@ module dsn_rx_decode_path_tb;
     int     epoch;           // resets and flushes seen before its first word
     longint complete_cycle;
     word_t  sent[N];
+    word_t  received[N];
     word_t  stored[N];
   } block_t;
 
@@ -219,6 +220,8 @@ module dsn_rx_decode_path_tb;
   int         count_stops;
   int         count_bad_flag_rows;
   int         count_overruns;
+  int         count_rows_sent;
+  int         count_loads_sent;
 
   function automatic void fail(string what);
     errors++;
@@ -473,6 +476,7 @@ module dsn_rx_decode_path_tb;
         start = $urandom_range(WORD_BITS - 1);
         for (int i = start; i < WORD_BITS && i < start + 6; i++) received[i] = ~received[i];
       end
+      blocks[tx_block%RING].received[r] = received;
       blocks[tx_block%RING].stored[r] = received;
       gap = WORD_GAP + (($urandom_range(9) == 0) ? $urandom_range(12) : 0);
       if (r == stop_row) begin
@@ -502,6 +506,7 @@ module dsn_rx_decode_path_tb;
     b.epoch = epoch;
     for (int r = 0; r < N; r++) b.sent[r] = word_t'($urandom);
     b.stored = b.sent;
+    b.received = b.sent;
     blocks[tx_block%RING] = b;
     for (int r = 0; r < rows_sent; r++)
       send_word(WORD_GAP, b.sent[r], r, tx_frame, 1'b1, MODE_STAIRCASE, 1'b0, tx_block, r);
@@ -532,6 +537,9 @@ module dsn_rx_decode_path_tb;
     latency = LAT_W'(new_latency);
     passes = 4'(new_passes);
     veto_passes = 4'(new_veto_passes);
+    // the shadow forgets its blocks once the path is in reset, not before
+    for (int i = 0; i < RING; i++) blocks[i].number = -1;
+    newest_block = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     tx_chain_open = 0;
@@ -561,6 +569,63 @@ module dsn_rx_decode_path_tb;
       if (i == 2 * blocks_count / 3)
         restart_stream($urandom_range(1, N - 1), count_flushes % 2 == 1);
       send_block(MODE_STAIRCASE, 1'b1, 1'b0, stop_row, stop_cycles);
+    end
+  endtask
+
+  // Link 1 at its output: every row state and column load that the arrival unit sends is
+  // the state of the words as they arrived, for the newest block with its tag
+  function automatic int newest_with_tag(int tag);
+    int k;
+    k = -1;
+    for (int i = 0; i < RING; i++)
+    if (blocks[i].number >= 0 && blocks[i].tag == tag && blocks[i].number > k) k = blocks[i].number;
+    return k;
+  endfunction
+
+  task automatic check_arrival();
+    for (int index = 0; index < ARRIVAL_ROWS; index++) begin
+      int k;
+      if (!u_dut.rows[index].valid) continue;
+      count_rows_sent++;
+      k = newest_with_tag(int'(u_dut.rows[index].block));
+      if (k < 0 || blocks[k%RING].rows_in <= int'(u_dut.rows[index].row))
+        fail($sformatf(
+             "row state for row %0d of tag %0d, which has not arrived",
+             u_dut.rows[index].row,
+             u_dut.rows[index].block
+             ));
+      else if (u_dut.rows[index].state !== row_half(blocks[k%RING].received[u_dut.rows[index].row]))
+        fail($sformatf(
+             "row state of block %0d row %0d is %03x, its word gives %03x",
+             k,
+             u_dut.rows[index].row,
+             u_dut.rows[index].state,
+             row_half(
+                 blocks[k%RING].received[u_dut.rows[index].row]
+             )
+             ));
+    end
+    if (u_dut.col.valid) begin
+      int k;
+      word_t rows[N];
+      count_loads_sent++;
+      k = newest_with_tag(int'(u_dut.col.block));
+      if (k < 0 || !blocks[k%RING].complete)
+        fail($sformatf("column load of tag %0d, which is not complete", u_dut.col.block));
+      else begin
+        rows = blocks[k%RING].received;
+        for (int c = 0; c < N; c++)
+        if (u_dut.col.state[c] !== column_half(rows, c))
+          fail($sformatf(
+               "column load of block %0d column %0d is %03x, its words give %03x",
+               k,
+               c,
+               u_dut.col.state[c],
+               column_half(
+                   rows, c
+               )
+               ));
+      end
     end
   endtask
 
@@ -641,6 +706,7 @@ module dsn_rx_decode_path_tb;
       end
       if (flush) epoch = epoch + 1;
 
+      check_arrival();
       check_store();
       if (flags_valid) count_bad_flag_rows += $countones(bad_row);
       if (overrun) count_overruns++;
@@ -671,6 +737,8 @@ module dsn_rx_decode_path_tb;
     count_stops = 0;
     count_bad_flag_rows = 0;
     count_overruns = 0;
+    count_rows_sent = 0;
+    count_loads_sent = 0;
     for (int i = 0; i < RING; i++) blocks[i].number = -1;
     rst_n = 1'b0;
     word_valid_ahead = 1'b0;
@@ -693,8 +761,6 @@ module dsn_rx_decode_path_tb;
     segment_latency[1] = 256;
     segment_latency[2] = 900;
     for (int segment = 0; segment < 3; segment++) begin
-      for (int i = 0; i < RING; i++) blocks[i].number = -1;
-      newest_block = -1;
       reset_path(segment_latency[segment], segment == 1 ? 2 : 4, segment == 1 ? 1 : 2);
       run_segment(30);
       // the first segment ends in a reset under traffic, the others let the window drain
@@ -704,6 +770,7 @@ module dsn_rx_decode_path_tb;
     if (count_flips == 0) fail("no flip was taken");
     if (count_set_checks == 0) fail("no stored set was compared");
     if (count_departures == 0) fail("no word departed");
+    if (count_rows_sent == 0 || count_loads_sent == 0) fail("no row state or column load was sent");
     if (count_early == 0) fail("no word departed early");
     if (count_flushes == 0 || count_chain_starts == 0) fail("no flush or chain start");
     $display(
@@ -714,6 +781,7 @@ module dsn_rx_decode_path_tb;
         "resets %0d, flushes %0d, chain starts %0d, line stops %0d, flagged rows %0d, overruns %0d",
         count_resets, count_flushes, count_chain_starts, count_stops, count_bad_flag_rows,
         count_overruns);
+    $display("arrival row states %0d, column loads %0d", count_rows_sent, count_loads_sent);
     if (errors == 0) $display("1 passed, 0 failed");
     else begin
       $display("0 passed, 1 failed");
