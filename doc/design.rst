@@ -493,7 +493,8 @@ window memory takes. It checks invariant 1 for every component of every
 set whose two blocks it holds whole, in every cycle in which the store
 queues are empty and no decode or flip has been in flight for 16 cycles,
 invariant 2 at every flip group, and invariant 3 with the stored data and
-frame fields at every departure. The border checkers are bound in with every
+frame fields at every departure. It also compares every row state and
+column load that the arrival unit sends with the words that it took in. The border checkers are bound in with every
 property asserted. It runs in Verilator and in the project's simulator.
 
 To see that the testbench can fail, ``make rxpath-faults`` runs it on copies
@@ -507,23 +508,40 @@ its copy builds and a check of the testbench or an assertion fails.
 
    * - Fault
      - Unit
-     - Caught by
+     - Testbench check that fails
+     - First failure in Verilator
    * - Every word departs one cycle late
      - ``dsn_window_departure``
-     - Invariant 3, both simulators
+     - Invariant 3
+     - ``a_lookup_tracks`` of the unit
    * - A crossing delta into the older set goes to the newer one
      - ``dsn_sched_route``
-     - Invariant 1, both simulators
+     - Invariant 1
+     - Invariant 1
    * - The flips of a run are applied twice
      - ``dsn_window_rmw``
-     - Stored data at departure, both simulators
+     - Stored data at departure
+     - ``a_cancelled_pairs`` of the unit
    * - A vetoed result is applied
      - ``dsn_sched_veto``
-     - Stored data at departure and flips into departed words, both
-       simulators
+     - Stored data at departure, and flips into words that have left
+     - ``frozen_drained_a`` of the scheduler
    * - An arrival row state goes to the next component
      - ``dsn_sc_arrival``
-     - Invariant 1, both simulators
+     - Arrival row states
+     - Arrival row states
+   * - A flip is sent to the neighbouring bit of its word
+     - ``dsn_sched_addr``
+     - Invariant 2, then invariant 1
+     - Invariant 2
+   * - A corrected result names the neighbouring position
+     - ``dsn_bch_decoder``
+     - Invariant 2, and ``explains`` of the decoder border
+     - ``flips_explain_state_a`` of the unit
+
+Verilator stops at the first failed assertion, while the project's
+simulator goes on, so the third column is read from the latter. Both
+simulators failed on every fault.
 
 Budgets
 -------
