@@ -20,13 +20,16 @@ FORMAL_PROOFS := \
 	syndrome_store.target_last \
 	syndrome_store.store_cover \
 	sc_arrival.sums_cover \
-	sched_route.settled_5 \
+	sched_route.settled_4 \
+	sched_route.ports \
+	sched_route.store_border \
 	window_departure.latency_64 \
 	bch_decoder.decode_formal \
 	window_departure.latency_100 \
 	bch_decoder.order_full \
 	window_rmw.small \
 	sched_route.settled_cover \
+	sched_route.lemmas \
 	reset_sync.stages_2 \
 	reset_sync.stages_3 \
 	sched_issue.row_formal \
@@ -35,14 +38,14 @@ FORMAL_PROOFS := \
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
 # smaller depth, the store queue and the store with the target left free, the departure
-# proof left free, and the router to a greater depth
+# proof left free, and the router at the core's buffer of 32 groups
 FORMAL_SLOW_PROOFS := \
 	bch_decoder.decode_full \
 	store_queue.small_first \
 	store_queue.target_free \
 	syndrome_store.target_free \
 	window_departure.latency_any \
-	sched_route.settled_8
+	sched_route.settled_32
 
 FORMAL_SIM_RTL := \
 	rtl/dsn_fec_pkg.sv \
@@ -65,6 +68,8 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/links/dsn_border_arrival_window.sv \
 	$(FORMAL_DIR)/links/dsn_border_arrival_store.sv \
 	$(FORMAL_DIR)/links/dsn_border_sched_store.sv \
+	$(FORMAL_DIR)/links/dsn_border_decoder_sched.sv \
+	$(FORMAL_DIR)/links/dsn_border_sched_window.sv \
 	rtl/dsn_sched_issue.sv \
 	rtl/dsn_sched_route.sv \
 	rtl/dsn_clock_gate.sv \
