@@ -471,9 +471,10 @@ assumed by no link.
 Not every link is proved yet, so the chain has gaps, and we list them here.
 The arrival unit (1), the store (3) and the decoder (5) are proved
 unbounded. Of link 2, only the router is proved, unbounded for its crossing deltas
-with a buffer of four groups, where the core builds it with 32. The veto stage, the own deltas, the column-load and clear slots and
-the flips sent to the window memory have no proof, so ``clear_idle`` and the
-scheduler to window memory border are checked in simulation only. Of link 4,
+with a buffer of four groups, where the core builds it with 32. The veto stage, the own deltas, the column-load and clear slots, the
+flips sent to the window memory and the read of the stored state for the
+decoder have no proof, so ``clear_idle`` and the scheduler to window memory
+border are checked in simulation only. Of link 4,
 the flip queue of a macro (``window_rmw``) and the departure timing
 (``window_departure``) are proved on their own, but the order of words across
 the banks, the arrival buffer and the early departure are not. The
