@@ -435,7 +435,7 @@ them.
      - Assumed by
    * - Aligner to arrival unit and window memory
        (``dsn_border_arrival_window``)
-     - ``addr_next``, ``valid_ahead``
+     - ``addr_next``, ``word_gap``, ``valid_ahead``
      - Simulation only, because the aligner is not part of the path
      - Link 1
    * - Arrival unit to store (``dsn_border_arrival_store``)
@@ -470,33 +470,35 @@ assumed by no link.
 
 Not every link is proved yet, so the chain has gaps, and we list them here.
 The arrival unit (1), the store (3) and the decoder (5) are proved
-unbounded. Of link 2, only the router is proved, unbounded for its crossing deltas
-with a buffer of four groups, where the core builds it with 32. The veto stage, the own deltas, the column-load and clear slots, the
-flips sent to the window memory and the read of the stored state for the
-decoder have no proof, so ``clear_idle`` and the scheduler to window memory
-border are checked in simulation only. Of link 4,
-the flip queue of a macro (``window_rmw``) and the departure timing
-(``window_departure``) are proved on their own, but the order of words across
-the banks, the arrival buffer and the early departure are not. The
-scheduler's choice of which decodes to issue, and whether the decoding
-converges, play no part in the three invariants and are not proved.
-``dv/formal/README.rst`` gives each proof with its engine, depth and time.
+unbounded. Of link 2, only the router is proved, unbounded for its crossing
+deltas with a buffer of four groups, where the core builds it with 32. The
+veto stage, the own deltas, the column-load and clear slots, the flips sent
+to the window memory and the read of the stored state for the decoder have
+no proof, so ``clear_idle`` and the scheduler to window memory border are
+checked in simulation only. Of link 4, the flip queue of a macro
+(``window_rmw``) and the departure timing (``window_departure``) are proved
+on their own, but the order of words across the banks, the arrival buffer
+and the early departure are not. The scheduler's choice of which decodes to
+issue, and whether the decoding converges, play no part in the three
+invariants and are not proved. ``dv/formal/README.rst`` gives each proof
+with its engine, depth and time.
 
 The whole path is also run in simulation at the formal size
-(``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random
-staircase blocks with random bit errors and short bursts through
+(``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random staircase
+blocks with random bit errors and short bursts through
 ``dv/formal/dsn_rx_decode_path_formal.sv``, with gaps, a line stop, an RS
 multiframe and the switch back, a flush with a restart at another frame
 position and resets under traffic, at the default, the smallest and a long
 *L*. It keeps its own copy of the window bits, written from the interface
 specification (the small code and layout), and applies every flip that the
-window memory takes. It checks invariant 1 for every component of every
-set whose two blocks it holds whole, in every cycle in which the store
-queues are empty and no decode or flip has been in flight for 16 cycles,
-invariant 2 at every flip group, and invariant 3 with the stored data and
-frame fields at every departure. It also compares every row state and
-column load that the arrival unit sends with the words that it took in. The border checkers are bound in with every
-property asserted. It runs in Verilator and in the project's simulator.
+window memory takes. It checks invariant 1 for every component of every set
+whose two blocks it holds whole, in every cycle in which the store queues
+are empty and no decode or flip has been in flight for 16 cycles, invariant
+2 at every flip group, and invariant 3 with the stored data and frame fields
+at every departure. It also compares every row state and column load that
+the arrival unit sends with the words that it took in. The border checkers
+are bound in with every property asserted. It runs in Verilator and in the
+project's simulator.
 
 To see that the testbench can fail, ``make rxpath-faults`` runs it on copies
 of the tree under ``build/rxpath-faults``, each with one line of the RTL
