@@ -222,6 +222,7 @@ module dsn_rx_decode_path_tb;
   int         count_overruns;
   int         count_rows_sent;
   int         count_loads_sent;
+  int         count_slot_checks;
 
   function automatic void fail(string what);
     errors++;
@@ -629,6 +630,81 @@ module dsn_rx_decode_path_tb;
     end
   endtask
 
+  // Link 3 at the store: every component holds the XOR of what was sent to it since its slot
+  // was last cleared. Compared once the slot has had no input and no queued update for a few
+  // cycles, and left alone until its next clear when a clear met an input within two cycles.
+  localparam int unsigned SLOT_COUNT = dsn_sched_pkg::SLOTS;
+  localparam int unsigned STORE_QUIET = 4;
+
+  state_t sent_sum    [SLOT_COUNT] [N];
+  int     slot_idle   [SLOT_COUNT];
+  int     slot_cleared[SLOT_COUNT];
+  bit     slot_known  [SLOT_COUNT];
+
+  function automatic void store_input(int slot, int c, state_t value);
+    sent_sum[slot][c] ^= value;
+    slot_idle[slot] = 0;
+    if (slot_cleared[slot] <= 2) slot_known[slot] = 0;
+  endfunction
+
+  task automatic check_store_inputs();
+    dsn_sched_pkg::slot_t [TAG_COUNT-1:0] tag_slot;
+    logic [TAG_COUNT-1:0] tag_mapped;
+    tag_slot   = u_dut.u_sc_decode_core.u_store.tag_slot_i;
+    tag_mapped = u_dut.u_sc_decode_core.u_store.tag_mapped_i;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      slot_idle[slot]++;
+      slot_cleared[slot]++;
+    end
+    if (u_dut.u_sc_decode_core.u_store.clear_valid_i) begin
+      int slot;
+      slot = int'(u_dut.u_sc_decode_core.u_store.clear_slot_i);
+      slot_known[slot] = slot_idle[slot] > 2;
+      for (int c = 0; c < N; c++) sent_sum[slot][c] = '0;
+      slot_cleared[slot] = 0;
+      slot_idle[slot] = 0;
+    end
+    for (int index = 0; index < ARRIVAL_ROWS; index++) begin
+      if (u_dut.u_sc_decode_core.u_store.row_syn_i[index].valid
+          && tag_mapped[u_dut.u_sc_decode_core.u_store.row_syn_i[index].block])
+        store_input(int'(tag_slot[u_dut.u_sc_decode_core.u_store.row_syn_i[index].block]),
+                    int'(u_dut.u_sc_decode_core.u_store.row_syn_i[index].row),
+                    u_dut.u_sc_decode_core.u_store.row_syn_i[index].state);
+    end
+    if (u_dut.u_sc_decode_core.u_store.col_valid_i)
+      for (int c = 0; c < N; c++)
+        store_input(int'(u_dut.u_sc_decode_core.u_store.col_slot_i), c,
+                    u_dut.u_sc_decode_core.u_store.col_load_i.state[c]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (u_dut.u_sc_decode_core.u_store.own_i[lane].valid)
+        store_input(int'(u_dut.u_sc_decode_core.u_store.own_i[lane].slot),
+                    int'(u_dut.u_sc_decode_core.u_store.own_i[lane].entry) * LANES + lane,
+                    u_dut.u_sc_decode_core.u_store.own_i[lane].value);
+      for (int port = 0; port < dsn_sched_pkg::UPD_PORTS; port++)
+      if (u_dut.u_sc_decode_core.u_store.upd_i[lane][port].valid)
+        store_input(int'(u_dut.u_sc_decode_core.u_store.upd_i[lane][port].slot),
+                    int'(u_dut.u_sc_decode_core.u_store.upd_i[lane][port].entry) * LANES + lane,
+                    u_dut.u_sc_decode_core.u_store.upd_i[lane][port].value);
+    end
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (!slot_known[slot] || slot_idle[slot] < STORE_QUIET
+          || u_dut.u_sc_decode_core.u_store.slot_busy_o[slot])
+        continue;
+      count_slot_checks++;
+      for (int c = 0; c < N; c++)
+      if (stored_state(slot, c) !== sent_sum[slot][c])
+        fail($sformatf(
+             "store slot %0d component %0d holds %03x, its inputs add up to %03x",
+             slot,
+             c,
+             stored_state(
+                 slot, c
+             ),
+             sent_sum[slot][c]
+             ));
+    end
+  endtask
+
   // Checker
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -636,6 +712,11 @@ module dsn_rx_decode_path_tb;
       departed  = 0;
       quiet_run = 0;
       for (int a = 0; a < WIN_WORDS; a++) window[a].live = 0;
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        slot_known[slot]   = 0;
+        slot_idle[slot]    = 0;
+        slot_cleared[slot] = 0;
+      end
       epoch = epoch + 1;
       lat_value = int'(latency);
     end else begin
@@ -707,6 +788,7 @@ module dsn_rx_decode_path_tb;
       if (flush) epoch = epoch + 1;
 
       check_arrival();
+      check_store_inputs();
       check_store();
       if (flags_valid) count_bad_flag_rows += $countones(bad_row);
       if (overrun) count_overruns++;
@@ -739,6 +821,7 @@ module dsn_rx_decode_path_tb;
     count_overruns = 0;
     count_rows_sent = 0;
     count_loads_sent = 0;
+    count_slot_checks = 0;
     for (int i = 0; i < RING; i++) blocks[i].number = -1;
     rst_n = 1'b0;
     word_valid_ahead = 1'b0;
@@ -771,6 +854,7 @@ module dsn_rx_decode_path_tb;
     if (count_set_checks == 0) fail("no stored set was compared");
     if (count_departures == 0) fail("no word departed");
     if (count_rows_sent == 0 || count_loads_sent == 0) fail("no row state or column load was sent");
+    if (count_slot_checks == 0) fail("no store slot was compared with its inputs");
     if (count_early == 0) fail("no word departed early");
     if (count_flushes == 0 || count_chain_starts == 0) fail("no flush or chain start");
     $display(
@@ -781,7 +865,8 @@ module dsn_rx_decode_path_tb;
         "resets %0d, flushes %0d, chain starts %0d, line stops %0d, flagged rows %0d, overruns %0d",
         count_resets, count_flushes, count_chain_starts, count_stops, count_bad_flag_rows,
         count_overruns);
-    $display("arrival row states %0d, column loads %0d", count_rows_sent, count_loads_sent);
+    $display("arrival row states %0d, column loads %0d, store slot checks %0d", count_rows_sent,
+             count_loads_sent, count_slot_checks);
     if (errors == 0) $display("1 passed, 0 failed");
     else begin
       $display("0 passed, 1 failed");
