@@ -484,8 +484,8 @@ invariants and are not proved. ``dv/formal/README.rst`` gives each proof
 with its engine, depth and time.
 
 The whole path is also run in simulation at the formal size
-(``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random staircase
-blocks with random bit errors and short bursts through
+(``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random
+staircase blocks with random bit errors and short bursts through
 ``dv/formal/dsn_rx_decode_path_formal.sv``, with gaps, a line stop, an RS
 multiframe and the switch back, a flush with a restart at another frame
 position and resets under traffic, at the default, the smallest and a long
@@ -495,10 +495,12 @@ window memory takes. It checks invariant 1 for every component of every set
 whose two blocks it holds whole, in every cycle in which the store queues
 are empty and no decode or flip has been in flight for 16 cycles, invariant
 2 at every flip group, and invariant 3 with the stored data and frame fields
-at every departure. It also compares every row state and column load that
-the arrival unit sends with the words that it took in. The border checkers
-are bound in with every property asserted. It runs in Verilator and in the
-project's simulator.
+at every departure. It also checks two links on their own: every row state
+and column load that the arrival unit sends must be the state of the words
+it took in (link 1), and every store component, once its slot has been quiet
+for four cycles, must hold the XOR of what was sent to it since the slot was
+cleared (link 3). The border checkers are bound in with every property
+asserted. It runs in Verilator and in the project's simulator.
 
 To see that the testbench can fail, ``make rxpath-faults`` runs it on copies
 of the tree under ``build/rxpath-faults``, each with one line of the RTL
