@@ -631,20 +631,19 @@ module dsn_rx_decode_path_tb;
   endtask
 
   // Link 3 at the store: every component holds the XOR of what was sent to it since its slot
-  // was last cleared. Compared once the slot has had no input and no queued update for a few
-  // cycles, and left alone until its next clear when a clear met an input within two cycles.
+  // was last cleared, the inputs of the clear's own cycle included. Compared once the slot has
+  // had no input and no queued update for a few cycles. An input up to two cycles before a
+  // clear may land before or after it, so such a slot is left alone until its next clear.
   localparam int unsigned SLOT_COUNT = dsn_sched_pkg::SLOTS;
   localparam int unsigned STORE_QUIET = 4;
 
-  state_t sent_sum    [SLOT_COUNT] [N];
-  int     slot_idle   [SLOT_COUNT];
-  int     slot_cleared[SLOT_COUNT];
-  bit     slot_known  [SLOT_COUNT];
+  state_t sent_sum  [SLOT_COUNT] [N];
+  int     slot_idle [SLOT_COUNT];
+  bit     slot_known[SLOT_COUNT];
 
   function automatic void store_input(int slot, int c, state_t value);
     sent_sum[slot][c] ^= value;
     slot_idle[slot] = 0;
-    if (slot_cleared[slot] <= 2) slot_known[slot] = 0;
   endfunction
 
   task automatic check_store_inputs();
@@ -652,16 +651,12 @@ module dsn_rx_decode_path_tb;
     logic [TAG_COUNT-1:0] tag_mapped;
     tag_slot   = u_dut.u_sc_decode_core.u_store.tag_slot_i;
     tag_mapped = u_dut.u_sc_decode_core.u_store.tag_mapped_i;
-    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      slot_idle[slot]++;
-      slot_cleared[slot]++;
-    end
+    for (int slot = 0; slot < SLOT_COUNT; slot++) slot_idle[slot]++;
     if (u_dut.u_sc_decode_core.u_store.clear_valid_i) begin
       int slot;
       slot = int'(u_dut.u_sc_decode_core.u_store.clear_slot_i);
       slot_known[slot] = slot_idle[slot] > 2;
       for (int c = 0; c < N; c++) sent_sum[slot][c] = '0;
-      slot_cleared[slot] = 0;
       slot_idle[slot] = 0;
     end
     for (int index = 0; index < ARRIVAL_ROWS; index++) begin
@@ -713,9 +708,8 @@ module dsn_rx_decode_path_tb;
       quiet_run = 0;
       for (int a = 0; a < WIN_WORDS; a++) window[a].live = 0;
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-        slot_known[slot]   = 0;
-        slot_idle[slot]    = 0;
-        slot_cleared[slot] = 0;
+        slot_known[slot] = 0;
+        slot_idle[slot]  = 0;
       end
       epoch = epoch + 1;
       lat_value = int'(latency);
