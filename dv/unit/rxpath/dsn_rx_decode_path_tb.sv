@@ -224,9 +224,14 @@ module dsn_rx_decode_path_tb;
   int         count_loads_sent;
   int         count_slot_checks;
 
-  function automatic void fail(string what);
+  // Failures by check, so that the summary names every check that failed
+  int         failed_by_check                          [string];
+
+  function automatic void fail(string check, string what);
     errors++;
-    if (errors <= 10) $display("[%0d] FAIL %s", cycle, what);
+    if (!failed_by_check.exists(check)) failed_by_check[check] = 0;
+    failed_by_check[check]++;
+    if (failed_by_check[check] <= 5) $display("[%0d] FAIL %s: %s", cycle, check, what);
   endfunction
 
   // State of component c of set k from the stored bits
@@ -304,7 +309,7 @@ module dsn_rx_decode_path_tb;
         got = stored_state(int'(tag_slot[tag]), c);
         count_state_checks++;
         if (got !== expect_state)
-          fail($sformatf(
+          fail("invariant 1", $sformatf(
                "set %0d (tag %0d) component %0d stores %03x, its bits give %03x",
                k,
                tag,
@@ -342,7 +347,7 @@ module dsn_rx_decode_path_tb;
       found = good;
     end
     if (!found)
-      fail($sformatf(
+      fail("invariant 2", $sformatf(
            "flip group of %0d flips, first at block %0d row %0d bit %0d, leaves no set zero",
            count,
            block_of[0],
@@ -368,20 +373,21 @@ module dsn_rx_decode_path_tb;
       count_departures++;
       if (forced && !due) count_early++;
       if (!client_valid)
-        fail($sformatf("word %0d (arrived %0d) did not depart", departed, word.arrival));
+        fail("invariant 3", $sformatf(
+             "word %0d (arrived %0d) did not depart", departed, word.arrival));
       else begin
         if (client_data !== data)
-          fail($sformatf("word %0d departs with %04x, stored bits %04x", departed, client_data, data
-               ));
+          fail("invariant 3", $sformatf(
+               "word %0d departs with %04x, stored bits %04x", departed, client_data, data));
         if (client_index !== word.index || client_frame !== word.frame || client_mf_locked !== word.locked
             || client_mode !== word.mode || client_mode_unknown !== word.unknown)
-          fail($sformatf("word %0d departs with other frame fields", departed));
+          fail("invariant 3", $sformatf("word %0d departs with other frame fields", departed));
         if (client_early !== (forced && !due))
-          fail($sformatf("word %0d early flag %0b", departed, client_early));
+          fail("invariant 3", $sformatf("word %0d early flag %0b", departed, client_early));
       end
       window[address].live = 0;
       departed++;
-    end else if (client_valid) fail("departure with no word due");
+    end else if (client_valid) fail("invariant 3", "departure with no word due");
   endtask
 
   // Stimulus, driven on the falling edge. Every word comes two cycles after its valid ahead.
@@ -590,13 +596,13 @@ module dsn_rx_decode_path_tb;
       count_rows_sent++;
       k = newest_with_tag(int'(u_dut.rows[index].block));
       if (k < 0 || blocks[k%RING].rows_in <= int'(u_dut.rows[index].row))
-        fail($sformatf(
+        fail("arrival", $sformatf(
              "row state for row %0d of tag %0d, which has not arrived",
              u_dut.rows[index].row,
              u_dut.rows[index].block
              ));
       else if (u_dut.rows[index].state !== row_half(blocks[k%RING].received[u_dut.rows[index].row]))
-        fail($sformatf(
+        fail("arrival", $sformatf(
              "row state of block %0d row %0d is %03x, its word gives %03x",
              k,
              u_dut.rows[index].row,
@@ -612,12 +618,13 @@ module dsn_rx_decode_path_tb;
       count_loads_sent++;
       k = newest_with_tag(int'(u_dut.col.block));
       if (k < 0 || !blocks[k%RING].complete)
-        fail($sformatf("column load of tag %0d, which is not complete", u_dut.col.block));
+        fail("arrival", $sformatf("column load of tag %0d, which is not complete", u_dut.col.block
+             ));
       else begin
         rows = blocks[k%RING].received;
         for (int c = 0; c < N; c++)
         if (u_dut.col.state[c] !== column_half(rows, c))
-          fail($sformatf(
+          fail("arrival", $sformatf(
                "column load of block %0d column %0d is %03x, its words give %03x",
                k,
                c,
@@ -688,7 +695,7 @@ module dsn_rx_decode_path_tb;
       count_slot_checks++;
       for (int c = 0; c < N; c++)
       if (stored_state(slot, c) !== sent_sum[slot][c])
-        fail($sformatf(
+        fail("store", $sformatf(
              "store slot %0d component %0d holds %03x, its inputs add up to %03x",
              slot,
              c,
@@ -729,16 +736,16 @@ module dsn_rx_decode_path_tb;
         for (int f = 0; f < FLIPS; f++) begin
           if (!flip_valid[f]) continue;
           if (!window[flip_addr[f]].live) begin
-            fail($sformatf("flip to address %0d, which holds no word", flip_addr[f]));
+            fail("flips", $sformatf("flip to address %0d, which holds no word", flip_addr[f]));
             continue;
           end
           block_of[count] = window[flip_addr[f]].block;
           row_of[count]   = window[flip_addr[f]].row;
           col_of[count]   = int'(flip_bit[f]);
           if (!blocks[block_of[count]%RING].whole)
-            fail($sformatf("flip into block %0d, which is not whole", block_of[count]));
+            fail("flips", $sformatf("flip into block %0d, which is not whole", block_of[count]));
           if (cycle + F_LEAD > window[flip_addr[f]].arrival + lat_value)
-            fail($sformatf(
+            fail("flips", $sformatf(
                  "flip into word of block %0d row %0d less than F_LEAD previous it departs",
                  block_of[count],
                  row_of[count]
@@ -747,7 +754,7 @@ module dsn_rx_decode_path_tb;
           count++;
           count_flips++;
         end
-        if (count == 0) fail("flip group taken with no flip");
+        if (count == 0) fail("invariant 2", "flip group taken with no flip");
         else begin
           count_groups++;
           check_group(count, block_of, row_of, col_of);
@@ -759,7 +766,7 @@ module dsn_rx_decode_path_tb;
         int address;
         int k;
         address = int'(arrivals % WIN_WORDS);
-        if (word_addr != ADDR_W'(address)) fail("testbench address out of step");
+        if (word_addr != ADDR_W'(address)) fail("testbench", "testbench address out of step");
         window[address].live = 1;
         window[address].block = next_block;
         window[address].row = next_row;
@@ -844,13 +851,14 @@ module dsn_rx_decode_path_tb;
       if (segment > 0) idle(segment_latency[segment] + 50);
     end
 
-    if (count_flips == 0) fail("no flip was taken");
-    if (count_set_checks == 0) fail("no stored set was compared");
-    if (count_departures == 0) fail("no word departed");
-    if (count_rows_sent == 0 || count_loads_sent == 0) fail("no row state or column load was sent");
-    if (count_slot_checks == 0) fail("no store slot was compared with its inputs");
-    if (count_early == 0) fail("no word departed early");
-    if (count_flushes == 0 || count_chain_starts == 0) fail("no flush or chain start");
+    if (count_flips == 0) fail("coverage", "no flip was taken");
+    if (count_set_checks == 0) fail("coverage", "no stored set was compared");
+    if (count_departures == 0) fail("coverage", "no word departed");
+    if (count_rows_sent == 0 || count_loads_sent == 0)
+      fail("coverage", "no row state or column load was sent");
+    if (count_slot_checks == 0) fail("coverage", "no store slot was compared with its inputs");
+    if (count_early == 0) fail("coverage", "no word departed early");
+    if (count_flushes == 0 || count_chain_starts == 0) fail("coverage", "no flush or chain start");
     $display(
         "cycles %0d, flips %0d in %0d groups, departures %0d (%0d early), set checks %0d, state checks %0d",
         cycle, count_flips, count_groups, count_departures, count_early, count_set_checks,
@@ -861,6 +869,7 @@ module dsn_rx_decode_path_tb;
         count_overruns);
     $display("arrival row states %0d, column loads %0d, store slot checks %0d", count_rows_sent,
              count_loads_sent, count_slot_checks);
+    foreach (failed_by_check[check]) $display("%0d failures of %s", failed_by_check[check], check);
     if (errors == 0) $display("1 passed, 0 failed");
     else begin
       $display("0 passed, 1 failed");
