@@ -513,7 +513,7 @@ its copy builds and a check of the testbench or an assertion fails.
 
    * - Fault
      - Unit
-     - Testbench check that fails
+     - Testbench checks that fail
      - First failure in Verilator
    * - Every word departs one cycle late
      - ``dsn_window_departure``
@@ -525,28 +525,32 @@ its copy builds and a check of the testbench or an assertion fails.
      - Invariant 1
    * - The flips of a run are applied twice
      - ``dsn_window_rmw``
-     - Stored data at departure
+     - Invariant 3 (stored data at departure)
      - ``a_cancelled_pairs`` of the unit
    * - A vetoed result is applied
      - ``dsn_sched_veto``
-     - Stored data at departure, and flips into words that have left
+     - Invariants 1, 2 and 3, and flips into words that have left
      - ``frozen_drained_a`` of the scheduler
    * - An arrival row state goes to the next component
      - ``dsn_sc_arrival``
-     - Arrival row states
+     - Arrival row states (link 1), invariants 1 and 2
      - Arrival row states
    * - A flip is sent to the neighbouring bit of its word
      - ``dsn_sched_addr``
-     - Invariant 2, then invariant 1
+     - Invariants 1 and 2
      - Invariant 2
    * - A corrected result names the neighbouring position
      - ``dsn_bch_decoder``
-     - Invariant 2, and ``explains`` of the decoder border
+     - Invariants 1 and 2, and ``explains`` of the decoder border
      - ``flips_explain_state_a`` of the unit
+   * - The store lane drops every column load
+     - ``dsn_store_lane``
+     - Store inputs (link 3), invariants 1 and 2
+     - Store inputs
 
 Verilator stops at the first failed assertion, while the project's
-simulator goes on, so the third column is read from the latter. Both
-simulators failed on every fault.
+simulator goes on, so the third column is read from the latter, whose log
+sums the failures by check. Both simulators failed on every fault.
 
 Budgets
 -------
