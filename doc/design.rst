@@ -471,17 +471,19 @@ assumed by no link.
 Not every link is proved yet, so the chain has gaps, and we list them here.
 The arrival unit (1), the store (3) and the decoder (5) are proved
 unbounded. Of link 2, only the router is proved, unbounded for its crossing
-deltas with a buffer of four groups, where the core builds it with 32. The
-veto stage, the own deltas, the column-load and clear slots, the flips sent
-to the window memory and the read of the stored state for the decoder have
-no proof, so ``clear_idle`` and the scheduler to window memory border are
-checked in simulation only. Of link 4, the flip queue of a macro
-(``window_rmw``) and the departure timing (``window_departure``) are proved
-on their own, but the order of words across the banks, the arrival buffer
-and the early departure are not. The scheduler's choice of which decodes to
-issue, and whether the decoding converges, play no part in the three
-invariants and are not proved. ``dv/formal/README.rst`` gives each proof
-with its engine, depth and time.
+deltas with a buffer of four groups. The core builds it with 32, and the
+proof at 32 was undecided when stopped. The veto stage, the own deltas, the
+flip addresses (``dsn_sched_addr``), the column-load and clear slots and the
+read of the stored state for the decoder have no proof, so ``clear_idle``
+and the scheduler to window memory border are checked in simulation only.
+Of link 4, the flip queue of a macro (``window_rmw``) and the departure
+timing (``window_departure``) are proved unbounded, and the order of words
+through the banks is proved from reset to step 19 with the timing cut and
+no flips (``window_memory``). A full window, the early departure on
+overwrite, a flush and flips through the whole memory are not proved. The
+scheduler's choice of which decodes to issue, and whether the decoding
+converges, play no part in the three invariants and are not proved.
+``dv/formal/README.rst`` gives each proof with its engine, depth and time.
 
 The whole path is also run in simulation at the formal size
 (``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random
