@@ -477,9 +477,10 @@ flip addresses (``dsn_sched_addr``), the column-load and clear slots and the
 read of the stored state for the decoder have no proof, so ``clear_idle``
 and the scheduler to window memory border are checked in simulation only.
 Of link 4, the flip queue of a macro (``window_rmw``) and the departure
-timing (``window_departure``) are proved unbounded, and the order of words
-through the banks is proved from reset to step 19 with the timing cut and
-no flips (``window_memory``). A full window, the early departure on
+timing (``window_departure``) are proved unbounded, but only at reduced
+sizes (a queue of 4 over 2 rows of 8 bits, and a 7-bit time with *L* of 64,
+100 and 127), and the order of words through the banks is proved from reset
+to step 19 with the timing cut and no flips (``window_memory``). A full window, the early departure on
 overwrite, a flush and flips through the whole memory are not proved. The
 scheduler's choice of which decodes to issue, and whether the decoding
 converges, play no part in the three invariants and are not proved.
