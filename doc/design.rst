@@ -470,12 +470,15 @@ assumed by no link.
 
 Not every link is proved yet, so the chain has gaps, and we list them here.
 The arrival unit (1), the store (3) and the decoder (5) are proved
-unbounded. Of link 2, only the router is proved, unbounded for its crossing
-deltas with a buffer of four groups. The core builds it with 32, and the
-proof at 32 was undecided when stopped. The veto stage, the own deltas, the
-flip addresses (``dsn_sched_addr``), the column-load and clear slots and the
-read of the stored state for the decoder have no proof, so ``clear_idle``
-and the scheduler to window memory border are checked in simulation only.
+unbounded. Of link 2, the result stage is proved unbounded (only corrected, not
+vetoed results pass their flips on, and each own clear carries the states of
+its flips), and so is the router for its crossing deltas, with a buffer of
+four groups. The core builds the router with 32, and the proof at 32 was
+undecided when stopped. The flip addresses (``dsn_sched_addr``), the
+column-load and clear slots and the pipe that carries the stored state from
+the store to the decoder and the result stage have no proof, so
+``clear_idle`` and the scheduler to window memory border are checked in
+simulation only.
 Of link 4, the flip queue of a macro (``window_rmw``) and the departure
 timing (``window_departure``) are proved unbounded, but only at reduced
 sizes (a queue of 4 over 2 rows of 8 bits, and a 7-bit time with *L* of 64,
