@@ -366,6 +366,197 @@ fewer errors on every seed that has any, so it stays. For reference, the
 older order ``d = 1, 3, 0, 2`` left 11 errors on ``ber-b`` at 4.5e-3 and
 P = 4.
 
+Invariants and how they are proved
+----------------------------------
+
+The requirements rest the decoder's correctness on three invariants:
+
+1. Every stored syndrome equals the syndrome recomputed from the stored bits.
+2. Every flip comes from a decoder result that leaves its component's
+   syndrome zero.
+3. Output order and latency never vary.
+
+A proof of the whole receive decode path in one wrapper would have to reach
+a block period plus a latency (128 + 256 cycles at the formal size), which
+the solvers cannot do. We therefore prove each unit on its own at the formal
+size (``DSN_CFG_FORMAL``) against the units around it, and join the results
+by assume-guarantee. Every property that one link assumes at a border is, in
+the same file, a property that the link on the other side of the border
+asserts. These shared checkers are in ``dv/formal/links``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Guarantee
+   * - 1, arrival unit
+     - The row states and column loads that it sends for a component add up
+       to the syndrome of the bits of the words it took in, which are the
+       words that the window memory stores
+   * - 2, scheduler, router and vetoes
+     - Every flip sent to the window memory comes from a corrected, not
+       vetoed decoder response, and the own and crossing deltas sent to the
+       store are the position states of exactly those flips, each once, to
+       the right set and component
+   * - 3, syndrome store
+     - Each component holds the XOR of what was sent to it
+   * - 4, window memory
+     - Each arriving word is stored as it came, each flip is applied exactly
+       once, and words depart in arrival order at arrival + *L*
+   * - 5, component decoder
+     - A corrected result's flips add up to the request state, so they leave
+       the component zero
+
+The invariants follow from the guarantees like this:
+
+* Invariant 1. By link 3 a component holds the XOR of what it was sent. By
+  links 1 and 2 that is the syndrome of the words that arrived plus the
+  states of the flips that were sent to the window memory. By link 4 the
+  stored bits are exactly those words with those flips applied, once each.
+* Invariant 2. By link 2 every flip belongs to a corrected response that no
+  veto touched, and by link 5 such a response leaves the state that was
+  decoded at zero. Invariant 1 makes that state the state of the stored
+  bits.
+* Invariant 3. Link 4 alone, since departure is timed from arrival and the
+  decoding never holds a word back.
+
+Each border has one checker module in ``dv/formal/links``. Its properties
+are asserted in the proof of the link that drives the border and assumed in
+the proof of the link that takes it, and the path simulation asserts all of
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Border
+     - Properties
+     - Asserted by
+     - Assumed by
+   * - Aligner to arrival unit and window memory
+       (``dsn_border_arrival_window``)
+     - ``addr_next``, ``word_gap``, ``valid_ahead``
+     - Simulation only, because the aligner is not part of the path
+     - Link 1
+   * - Arrival unit to store (``dsn_border_arrival_store``)
+     - ``rows_used``, ``rows_fit``, ``load_with_complete``
+     - Link 1
+     - Link 3
+   * - Scheduler to store (``dsn_border_sched_store``)
+     - ``upd_in_margin``, ``slots_legal``, ``clear_idle``
+     - Link 2, for the router's crossing updates only
+     - Link 3
+   * - Decoder to scheduler (``dsn_border_decoder_sched``)
+     - ``order_valid``, ``order_tag``, ``shape``, ``explains``
+     - Link 5
+     - Link 2
+   * - Scheduler to window memory (``dsn_border_sched_window``)
+     - ``flip_hold``, ``flip_shape``
+     - Simulation only
+     - Link 4
+
+The data flow has one loop: the scheduler reads a state from the store,
+the decoder decodes it, and the scheduler sends the deltas back to the
+store. The chain is still not circular, because no property on that loop
+says anything about the values that the store holds. The decoder's
+guarantee holds for any request state, the scheduler's holds for any state
+it reads and any response that explains its request, and the store's holds
+for any values sent to it. The border properties on the loop are about
+slots, margins, clears and the shape of responses, and each is proved on
+its driving side with the other side left free (the router proves the
+ready margin for any lane ready sequence, for example). Invariant 1, the
+only statement about stored values, is a conclusion of the chain and is
+assumed by no link.
+
+Not every link is proved yet, so the chain has gaps, and we list them here.
+The arrival unit (1), the store (3) and the decoder (5) are proved
+unbounded. Of link 2, the result stage is proved unbounded (only corrected, not
+vetoed results pass their flips on, and each own clear carries the states of
+its flips), and so is the router for its crossing deltas, with a buffer of
+four groups. The core builds the router with 32, and the proof at 32 was
+undecided when stopped. The flip addresses (``dsn_sched_addr``), the
+column-load and clear slots and the pipe that carries the stored state from
+the store to the decoder and the result stage have no proof, so
+``clear_idle`` and the scheduler to window memory border are checked in
+simulation only.
+Of link 4, the flip queue of a macro (``window_rmw``) and the departure
+timing (``window_departure``) are proved unbounded, but only at reduced
+sizes (a queue of 4 over 2 rows of 8 bits, and a 7-bit time with *L* of 64,
+100 and 127), and the order of words through the banks is proved from reset
+to step 19 with the timing cut and no flips (``window_memory``). A full window, the early departure on
+overwrite, a flush and flips through the whole memory are not proved. The
+scheduler's choice of which decodes to issue, and whether the decoding
+converges, play no part in the three invariants and are not proved.
+``dv/formal/README.rst`` gives each proof with its engine, depth and time.
+
+The whole path is also run in simulation at the formal size
+(``make test-rxpath``, ``dv/unit/rxpath``). The testbench sends random
+staircase blocks with random bit errors and short bursts through
+``dv/formal/dsn_rx_decode_path_formal.sv``, with gaps, a line stop, an RS
+multiframe and the switch back, a flush with a restart at another frame
+position and resets under traffic, at the default, the smallest and a long
+*L*. It keeps its own copy of the window bits, written from the interface
+specification (the small code and layout), and applies every flip that the
+window memory takes. It checks invariant 1 for every component of every set
+whose two blocks it holds whole, in every cycle in which the store queues
+are empty and no decode or flip has been in flight for 16 cycles, invariant
+2 at every flip group, and invariant 3 with the stored data and frame fields
+at every departure. It also checks two links on their own: every row state
+and column load that the arrival unit sends must be the state of the words
+it took in (link 1), and every store component, once its slot has been quiet
+for four cycles, must hold the XOR of what was sent to it since the slot was
+cleared (link 3). The border checkers are bound in with every property
+asserted. It runs in Verilator and in the project's simulator.
+
+To see that the testbench can fail, ``make rxpath-faults`` runs it on copies
+of the tree under ``build/rxpath-faults``, each with one line of the RTL
+changed as listed in ``dv/unit/rxpath/faults.tsv``. These are deliberate
+test bugs, never applied to the product. A fault counts as caught only when
+its copy builds and a check of the testbench or an assertion fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Unit
+     - Testbench checks that fail
+     - First failure in Verilator
+   * - Every word departs one cycle late
+     - ``dsn_window_departure``
+     - Invariant 3
+     - ``a_lookup_tracks`` of the unit
+   * - A crossing delta into the older set goes to the newer one
+     - ``dsn_sched_route``
+     - Invariant 1
+     - Invariant 1
+   * - The flips of a run are applied twice
+     - ``dsn_window_rmw``
+     - Invariant 3 (stored data at departure)
+     - ``a_cancelled_pairs`` of the unit
+   * - A vetoed result is applied
+     - ``dsn_sched_veto``
+     - Invariants 1, 2 and 3, and flips into words that have left
+     - ``frozen_drained_a`` of the scheduler
+   * - An arrival row state goes to the next component
+     - ``dsn_sc_arrival``
+     - Arrival row states (link 1), invariants 1 and 2
+     - Arrival row states
+   * - A flip is sent to the neighbouring bit of its word
+     - ``dsn_sched_addr``
+     - Invariants 1 and 2
+     - Invariant 2
+   * - A corrected result names the neighbouring position
+     - ``dsn_bch_decoder``
+     - Invariants 1 and 2, and ``explains`` of the decoder border
+     - ``flips_explain_state_a`` of the unit
+   * - The store lane drops every column load
+     - ``dsn_store_lane``
+     - Store inputs (link 3), invariants 1 and 2
+     - Store inputs
+
+Verilator stops at the first failed assertion, while the project's
+simulator goes on, so the third column is read from the latter, whose log
+sums the failures by check. Both simulators failed on every fault.
+
 Budgets
 -------
 
@@ -406,6 +597,8 @@ build. Those start from random register values. It also starts the RTL of
 both builds from unknown values in the simulator and runs reset and a short
 stretch of traffic with every assertion on (``test-xstart``, described with
 the gate-level simulation in ``doc/implementation.rst``).
+``test-rxpath`` runs the receive decode path at the formal size in both
+simulators, with the checks of the three invariants described above.
 
 Coverage
 ~~~~~~~~
