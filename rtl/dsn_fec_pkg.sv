@@ -12,6 +12,8 @@ package dsn_fec_pkg;
     int unsigned row_slots;       // block rows (slots) in a frame row
     int unsigned mf_frames;       // frames of a multiframe
     int unsigned word_gap;        // fewest cycles from one valid word to the next
+    int unsigned line_lanes;      // receive line lanes in four-lane mode
+    int unsigned skew_limit;      // lane words between the earliest and the latest lane
     bit          rs_enable;       // RS(255,239) codec built in
     bit          err_ins_enable;  // transmit error inserter built in
   } dsn_cfg_t;
@@ -26,6 +28,8 @@ package dsn_fec_pkg;
       row_slots: 64,
       mf_frames: 255,
       word_gap: 1,
+      line_lanes: 4,
+      skew_limit: 64,
       rs_enable: 1'b1,
       err_ins_enable: 1'b1
   };
@@ -40,6 +44,8 @@ package dsn_fec_pkg;
       row_slots: 64,
       mf_frames: 255,
       word_gap: 1,
+      line_lanes: 4,
+      skew_limit: 64,
       rs_enable: 1'b0,
       err_ins_enable: 1'b0
   };
@@ -55,6 +61,8 @@ package dsn_fec_pkg;
       row_slots: 1,
       mf_frames: 8,
       word_gap: 8,
+      line_lanes: 4,
+      skew_limit: 4,
       rs_enable: 1'b0,
       err_ins_enable: 1'b0
   };
@@ -267,6 +275,42 @@ package dsn_fec_pkg;
   localparam int unsigned OH_MODE_BYTE = 7;
   localparam int unsigned OH_COUNT_BYTE = 8;
 
+  // Four-lane receive line. Lane k carries bits 128k to 128k + 127 of every line word, and
+  // a lane frame is one lane word from each of the 255 words of a frame.
+  localparam int unsigned LINE_LANES = DSN_CFG.line_lanes;
+  localparam int unsigned LANE_WORD_W = WORD_W / LINE_LANES;
+  localparam int unsigned LANE_ID_W = $clog2(LINE_LANES);
+  localparam int unsigned LANE_FRAME_WORDS = FRAME_WORDS;
+  localparam int unsigned LANE_POS_W = $clog2(LANE_FRAME_WORDS);
+  localparam int unsigned SKEW_LIMIT = DSN_CFG.skew_limit;
+  localparam int unsigned SKEW_W = 8;
+
+  // Lane marks by frame row: the FAS in clear for row 0, and for rows 1 to 3 the lane
+  // alignment word in overhead bytes 0 to 5, which is scrambled. LANE_IMAGE is what the
+  // line carries (the word xor the scrambler at its place) and LANE_MFAS_KEY the scrambler
+  // over byte 6, which holds the MFAS or its copy. The images were chosen, and the words
+  // and keys computed, by dv/scripts/lane_images.py.
+  localparam logic [FRAME_ROWS-1:0][FAS_BITS-1:0] LANE_IMAGE = {
+    48'h4563_A960_7D9B, 48'h9BB5_FA23_C77F, 48'hB7D2_D3B7_3BDF, FAS_VALUE
+  };
+  localparam logic [FRAME_ROWS-1:0][FAS_BITS-1:0] LANE_ALIGN_WORD = {
+    48'h5394_4006_A481, 48'h5E4D_39B4_8CA6, 48'h821E_F2D7_A778, FAS_VALUE
+  };
+  localparam logic [FRAME_ROWS-1:0][7:0] LANE_MFAS_KEY = {8'h2B, 8'h82, 8'h20, 8'h00};
+
+  // Row r's overhead is lane word ROW_BITS * r / 512 of logical lane (4 - r) mod 4
+  function automatic logic [LANE_ID_W-1:0] row_lane(int unsigned row);
+    return LANE_ID_W'((LINE_LANES - row) % LINE_LANES);
+  endfunction
+
+  function automatic logic [LANE_POS_W-1:0] row_mark_position(int unsigned row);
+    return LANE_POS_W'(ROW_BITS * row / WORD_W);
+  endfunction
+
+  // Receive delay of the deskew unit in four-lane mode: lane aligner 5 cycles, lane FIFO
+  // and reassembly 2
+  localparam int unsigned D_DESKEW = 7;
+
   // FEC modes on the line and in the registers
   typedef enum logic {
     MODE_STAIRCASE = 1'b0,
@@ -328,6 +372,41 @@ package dsn_fec_pkg;
     fec_mode_e                mode;
     logic                     early;         // left before its time
   } dep_word_t;
+
+  // Bit-aligned lane word, lane aligner to lane FIFO. position is the lane word's index in
+  // the lane frame, 0 at the word that starts with the FAS on logical lane 0.
+  typedef struct packed {
+    logic                   valid;
+    logic [LANE_WORD_W-1:0] data;
+    logic [LANE_POS_W-1:0]  position;
+  } lane_word_t;
+
+  // Lane aligner state, with the word on the same cycle
+  typedef struct packed {
+    logic                 in_frame;
+    logic                 lof;
+    logic [LANE_ID_W-1:0] logical;     // lane number carried, valid in frame
+    logic                 slip;        // pulse, confirmed a position other than the one held
+    logic                 mfas_valid;  // pulse, with the lane's mark word
+    logic [7:0]           mfas;        // descrambled byte 6 of the mark word
+  } lane_status_t;
+
+  // Deskew state to the registers. The cause bits are pulses or levels, the register file
+  // keeps them until the next lock.
+  typedef struct packed {
+    logic                                 locked;
+    logic [LINE_LANES-1:0]                lane_in_frame;
+    logic [LINE_LANES-1:0]                lane_lof;
+    logic [LINE_LANES-1:0][LANE_ID_W-1:0] lane_logical;
+    logic [LINE_LANES-1:0]                lane_map_valid;
+    logic                                 lane_oof;        // a lane left frame while in use
+    logic                                 slip;
+    logic                                 lane_missing;    // logical lanes not distinct
+    logic                                 mfas_mismatch;
+    logic                                 skew_over;
+    logic                                 lost;            // pulse, the lock dropped
+    logic [SKEW_W-1:0]                    skew;
+  } deskew_t;
 
   // Transmit frame word, framer to encoders and back
   typedef struct packed {
@@ -442,6 +521,7 @@ package dsn_fec_pkg;
     logic [7:0]           sd_frames;
     logic [15:0]          errins_rate;
     logic                 errins_enable;
+    logic                 four_lane;
   } dsn_ctrl_t;
 
   // Events and levels from the datapaths to the monitor
@@ -465,6 +545,8 @@ package dsn_fec_pkg;
     logic        fill_event;      // one fill word sent
     logic        tx_frame_event;
     logic        dec_active;      // decoder clocks enabled this cycle
+    logic        four_lane;       // lane mode in use
+    deskew_t     deskew;
   } dsn_event_t;
 
   // APB4 completer

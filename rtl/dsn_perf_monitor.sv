@@ -167,16 +167,17 @@ module dsn_perf_monitor (
 
   // Interrupt causes
   always_comb begin
-    cause_o              = '0;
-    cause_o[IRQ_OOF]     = events.oof_event;
-    cause_o[IRQ_LOF]     = events.lof_event;
-    cause_o[IRQ_MF_LOST] = events.mf_lost_event;
-    cause_o[IRQ_UNCORR]  = (events.uncorr_rows != '0) || (events.uncorr_cw != '0);
-    cause_o[IRQ_SD]      = sd_event;
-    cause_o[IRQ_OVERRUN] = events.overrun_event;
-    cause_o[IRQ_EARLY]   = events.early_event;
-    cause_o[IRQ_TX_FILL] = events.fill_event;
-    cause_o[IRQ_RX_MODE] = events.rx_mode_event;
+    cause_o                  = '0;
+    cause_o[IRQ_OOF]         = events.oof_event;
+    cause_o[IRQ_LOF]         = events.lof_event;
+    cause_o[IRQ_MF_LOST]     = events.mf_lost_event;
+    cause_o[IRQ_UNCORR]      = (events.uncorr_rows != '0) || (events.uncorr_cw != '0);
+    cause_o[IRQ_SD]          = sd_event;
+    cause_o[IRQ_OVERRUN]     = events.overrun_event;
+    cause_o[IRQ_EARLY]       = events.early_event;
+    cause_o[IRQ_TX_FILL]     = events.fill_event;
+    cause_o[IRQ_RX_MODE]     = events.rx_mode_event;
+    cause_o[IRQ_DESKEW_LOST] = events.deskew.lost;
   end
 
 `ifndef SYNTHESIS

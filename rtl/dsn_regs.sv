@@ -42,6 +42,7 @@ module dsn_regs #(
   reg_t                                     sd_threshold;
   reg_t                                     sd_frames;
   reg_t                                     errins;
+  reg_t                                     lane_mode;
   logic [        IRQ_CAUSES-1:0]            irq_status;
   logic [        IRQ_CAUSES-1:0]            irq_enable;
 
@@ -91,6 +92,44 @@ module dsn_regs #(
     counter_view[COUNTER_SLOTS-1:0] = counters;
   end
 
+  // The lock-lost pulse reaches the interrupt through the monitor
+  // verilator lint_off UNUSEDSIGNAL
+  deskew_t deskew;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    deskew_clear;
+  logic    lane_oof_seen;
+  logic    slip_seen;
+  logic    lane_missing_seen;
+  logic    mfas_seen;
+  logic    skew_seen;
+
+  // Deskew state reads 0 in one-lane mode. Its causes are kept until the next lock, and a
+  // cause in the cycle of a lock wins.
+  always_comb begin
+    deskew = '0;
+    if (events_i.four_lane) begin
+      deskew = events_i.deskew;
+    end
+  end
+
+  assign deskew_clear = deskew.locked || ctrl[CTRL_RX_RESET] || !events_i.four_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_oof_seen     <= 1'b0;
+      slip_seen         <= 1'b0;
+      lane_missing_seen <= 1'b0;
+      mfas_seen         <= 1'b0;
+      skew_seen         <= 1'b0;
+    end else begin
+      lane_oof_seen     <= (lane_oof_seen && !deskew_clear) || deskew.lane_oof;
+      slip_seen         <= (slip_seen && !deskew_clear) || deskew.slip;
+      lane_missing_seen <= (lane_missing_seen && !deskew_clear) || deskew.lane_missing;
+      mfas_seen         <= (mfas_seen && !deskew_clear) || deskew.mfas_mismatch;
+      skew_seen         <= (skew_seen && !deskew_clear) || deskew.skew_over;
+    end
+  end
+
   // Read mux and address map
   always_comb begin
     read_value = '0;
@@ -131,6 +170,26 @@ module dsn_regs #(
         read_value[STATUS_RX_RS]     = events_i.rx_mode == MODE_RS;
         read_value[STATUS_TX_RS]     = events_i.tx_applied == MODE_RS;
       end
+      ADDR_LANE_MODE: begin
+        read_value                              = lane_mode;
+        read_value[LANE_MODE_ACTIVE]            = events_i.four_lane;
+        read_value[LANE_MODE_DELAY_LSB+:SKEW_W] = SKEW_W'(D_DESKEW);
+      end
+      ADDR_DESKEW_STATUS: begin
+        read_value[DESKEW_LOCKED]                   = deskew.locked;
+        read_value[DESKEW_IN_FRAME_LSB+:LINE_LANES] = deskew.lane_in_frame;
+        read_value[DESKEW_LOF_LSB+:LINE_LANES]      = deskew.lane_lof;
+        read_value[DESKEW_LANE_OOF]                 = lane_oof_seen;
+        read_value[DESKEW_SLIP]                     = slip_seen;
+        read_value[DESKEW_LANE_MISSING]             = lane_missing_seen;
+        read_value[DESKEW_MFAS]                     = mfas_seen;
+        read_value[DESKEW_SKEW_OVER]                = skew_seen;
+      end
+      ADDR_LANE_MAP: begin
+        read_value[LINE_LANES*LANE_ID_W-1:0]       = deskew.lane_logical;
+        read_value[LANE_MAP_VALID_LSB+:LINE_LANES] = deskew.lane_map_valid;
+      end
+      ADDR_DESKEW_SKEW:  read_value = REG_W'(deskew.skew);
       default: begin
         if (counter_hit) begin
           read_value = counter_view[counter_offset];
@@ -175,6 +234,7 @@ module dsn_regs #(
       sd_frames    <= SD_FRAMES_RESET;
       errins       <= '0;
       irq_enable   <= '0;
+      lane_mode    <= '0;
     end else if (write) begin
       case (index)
         ADDR_CTRL: ctrl <= merge(ctrl, apb_req_i.pwdata, byte_mask, CTRL_MASK);
@@ -192,6 +252,9 @@ module dsn_regs #(
           if (CFG.err_ins_enable) begin
             errins <= merge(errins, apb_req_i.pwdata, byte_mask, ERRINS_MASK);
           end
+        end
+        ADDR_LANE_MODE: begin
+          lane_mode <= merge(lane_mode, apb_req_i.pwdata, byte_mask, LANE_MODE_MASK);
         end
         ADDR_IRQ_ENABLE: begin
           irq_enable <= IRQ_CAUSES
@@ -258,6 +321,7 @@ module dsn_regs #(
     ctrl_o.sd_frames     = sd_frames[7:0];
     ctrl_o.errins_rate   = errins[15:0];
     ctrl_o.errins_enable = errins[ERRINS_ENABLE];
+    ctrl_o.four_lane     = lane_mode[LANE_MODE_FOUR_LANE];
   end
 
 `ifndef SYNTHESIS
@@ -292,6 +356,11 @@ module dsn_regs #(
   a_no_error_outside_access :
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_resp_o.pslverr |-> apb_req_i.psel && apb_req_i.penable);
+
+  a_deskew_idle_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !events_i.four_lane |=> !(lane_oof_seen || slip_seen || lane_missing_seen || mfas_seen
+      || skew_seen));
 
   a_irq_follows_status :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq_o == $past(

@@ -18,6 +18,10 @@ package dsn_regs_pkg;
   localparam logic [REG_INDEX_W-1:0] ADDR_IRQ_STATUS = 10'h00A;
   localparam logic [REG_INDEX_W-1:0] ADDR_IRQ_ENABLE = 10'h00B;
   localparam logic [REG_INDEX_W-1:0] ADDR_STATUS = 10'h00C;
+  localparam logic [REG_INDEX_W-1:0] ADDR_LANE_MODE = 10'h00D;
+  localparam logic [REG_INDEX_W-1:0] ADDR_DESKEW_STATUS = 10'h00E;
+  localparam logic [REG_INDEX_W-1:0] ADDR_LANE_MAP = 10'h00F;
+  localparam logic [REG_INDEX_W-1:0] ADDR_DESKEW_SKEW = 10'h01B;
   localparam logic [REG_INDEX_W-1:0] ADDR_FRAME_CORR = 10'h014;
   // Counters sit at ADDR_COUNTER_BASE + index, FRAME_CORR among them is read-only
   localparam logic [REG_INDEX_W-1:0] ADDR_COUNTER_BASE = 10'h010;
@@ -54,6 +58,7 @@ package dsn_regs_pkg;
   localparam logic [REG_W-1:0] SD_THRESHOLD_MASK = 32'h000F_FFFF;
   localparam logic [REG_W-1:0] SD_FRAMES_MASK = 32'h0000_00FF;
   localparam logic [REG_W-1:0] ERRINS_MASK = 32'h8000_FFFF;
+  localparam logic [REG_W-1:0] LANE_MODE_MASK = 32'h0000_0001;
 
   // Field places
   localparam int unsigned CTRL_TX_RESET = 0;
@@ -69,6 +74,9 @@ package dsn_regs_pkg;
   localparam int unsigned BUILD_ERR_INS = 1;
   localparam int unsigned BUILD_DECODERS_LSB = 8;
   localparam int unsigned BUILD_D_RX_LSB = 16;
+  localparam int unsigned LANE_MODE_FOUR_LANE = 0;
+  localparam int unsigned LANE_MODE_ACTIVE = 8;
+  localparam int unsigned LANE_MODE_DELAY_LSB = 16;
 
   // STATUS bits
   localparam int unsigned STATUS_IN_FRAME = 0;
@@ -78,8 +86,19 @@ package dsn_regs_pkg;
   localparam int unsigned STATUS_RX_RS = 4;
   localparam int unsigned STATUS_TX_RS = 5;
 
+  // DESKEW_STATUS bits, and LANE_MAP with two bits of logical lane per physical lane
+  localparam int unsigned DESKEW_LOCKED = 0;
+  localparam int unsigned DESKEW_IN_FRAME_LSB = 4;
+  localparam int unsigned DESKEW_LOF_LSB = 8;
+  localparam int unsigned DESKEW_LANE_OOF = 16;
+  localparam int unsigned DESKEW_SLIP = 17;
+  localparam int unsigned DESKEW_LANE_MISSING = 18;
+  localparam int unsigned DESKEW_MFAS = 19;
+  localparam int unsigned DESKEW_SKEW_OVER = 20;
+  localparam int unsigned LANE_MAP_VALID_LSB = 8;
+
   // Interrupt causes
-  localparam int unsigned IRQ_CAUSES = 9;
+  localparam int unsigned IRQ_CAUSES = 10;
   localparam int unsigned IRQ_OOF = 0;
   localparam int unsigned IRQ_LOF = 1;
   localparam int unsigned IRQ_MF_LOST = 2;
@@ -89,5 +108,6 @@ package dsn_regs_pkg;
   localparam int unsigned IRQ_EARLY = 6;
   localparam int unsigned IRQ_TX_FILL = 7;
   localparam int unsigned IRQ_RX_MODE = 8;
+  localparam int unsigned IRQ_DESKEW_LOST = 9;
 
 endpackage
