@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed twice before design work, each time by
-reviewers who had only the requirements and the plan and who worked concrete
-cases through it. The table keeps every fault that held for the plan, what
+The architecture was reviewed twice before design work, and its four-lane
+line side once more before that was designed, each time by reviewers who had
+only the requirements and the plan and who worked concrete cases through it. The table keeps every fault that held for the plan, what
 was changed, and the test or run that covers it. "None yet" means that no
 committed test shows the case today. Test names are those of
 ``make test`` unless another target is named.
@@ -121,6 +121,58 @@ committed test shows the case today. Test names are those of
      - Issue stops at T_ISSUE = 432, which leaves 64 cycles for the pipeline
        and the flip queues before T_SCHED.
      - Core bench case "directed overrun" (``make test-core``), which checks that every flip lands by T_SCHED
+   * - 17
+     - The lane alignment words of rows 1 to 3 were planned unscrambled, but
+       the one-lane receiver descrambles every bit from 48 on, so 21, 27 and
+       27 of their 48 bits arrived inverted in every frame and about 32 rows
+       a block stayed flagged.
+     - high
+     - The lane words are scrambled like the rest of the overhead, and only
+       the FAS is sent in clear. Lane aligners search for the fixed line
+       images (word xor scrambler at its place), see `Lane marks` in the
+       interface specification.
+     - Not yet run: loopback at BER 0 in one-lane and in four-lane mode with
+       no flagged word (``lanes4_loopback``), and the model's frame compared
+       bit for bit with the transmit line (``tx_full_rate`` once the model
+       builds the new overhead)
+   * - 18
+     - A one-bit slip of one lane in mid-traffic: the lane went out of frame,
+       kept its old offset and relocked one bit away a frame later, while
+       deskew lock, frame and multiframe lock all held. Blocks decoded with a
+       quarter of each word wrong left protected. A lane carrying noise was
+       caught only at its LOF, after blocks had frozen.
+     - high
+     - Deskew lock drops when any lane goes out of frame or confirms another
+       position. Output stops, the receive aligner is forced out of frame,
+       and the line stop leaves every affected block unprotected.
+     - Not yet run: ``lanes4_slip_bit``, ``lanes4_slip_word`` and
+       ``lanes4_noise_lane``, each checking that no wrong word leaves
+       unflagged
+   * - 19
+     - A lane lagging by a whole lane frame (255 words), or by 191 to 254
+       words, looked like a skew within the limit, so quarters of different
+       frames were joined while FAS, MFAS and the payload count, all in lane
+       0, kept everything locked.
+     - high
+     - Byte 6 of rows 1 to 3 repeats the MFAS. The deskew unit locks only on
+       four agreeing copies and drops the lock when a lane's copy misses the
+       multiframe count five frames in a row.
+     - Not yet run: ``lanes4_lag_255`` and ``lanes4_lag_200``, expecting the
+       MFAS cause and no deskew lock
+   * - 21
+     - A lane finds its mark once a lane frame (32,640 lane bits), not once a
+       frame, so checking once every four frames made OOF take about 5,100
+       cycles, after the affected blocks froze. A lane FIFO of 64 words
+       overflowed at exactly the skew limit, and no ASAP7 macro has two
+       ports.
+     - medium
+     - In-frame check once a lane frame. Each lane FIFO is at least the
+       limit plus three plus the valid jitter deep, and the skew cause is
+       raised from the FIFO levels before any can overflow. A macro FIFO
+       holds two lane words a row and alternates writes and reads, or the
+       FIFO is in flops.
+     - Not yet run: ``lanes4_skew_limit`` (exactly 64 words, gapped lanes)
+       and ``lanes4_skew_over`` (65 words)
 
 Not adopted: growing the window by a block. Six blocks need about 3,049
 words of departure lag, which is past both the latency budget and the

@@ -9,6 +9,11 @@ the frame in the DSP's hard-decision words, descrambles, decodes over a
 five-block window and delivers the client words at a latency that is constant
 in cycles. Everything runs on one clock.
 
+The receive line comes either as one 512-bit word or, in four-lane mode, as
+four lanes of 128 bits, each with its own valid and skewed against the others.
+In four-lane mode a deskew unit aligns every lane on its own marks and joins
+the lanes into frame-aligned words before the receive aligner sees them.
+
 This document specifies what is seen at the ports and registers. The model and
 the tests are written from it. Where it leaves an order or a choice free, it
 says so.
@@ -41,12 +46,15 @@ All ports are synchronous to ``clk`` except ``rst_n``.
      - Holds every internal clock gate open. Tie low in operation.
    * - ``rx_line_valid_i``
      - in
-     - 1
-     - Receive line word valid. There is no ready: the line cannot stall.
+     - 4
+     - Receive line valid. There is no ready: the line cannot stall. In
+       one-lane mode bit 0 qualifies the whole word and bits 3:1 are
+       ignored. In four-lane mode bit *k* qualifies lane *k*.
    * - ``rx_line_data_i``
      - in
      - 512
-     - Receive line word, hard decisions
+     - Receive line word, hard decisions. In four-lane mode lane *k* is
+       ``rx_line_data_i[128k+127:128k]``.
    * - ``rx_client_tvalid_o``
      - out
      - 1
@@ -182,10 +190,17 @@ Overhead
      - 9 to 15
      - Reserved, sent as ``00``
    * - 1 to 3
-     - 0 to 15
+     - 0 to 5
+     - Lane alignment word of the row, see `Lane marks`_
+   * - 1 to 3
+     - 6
+     - Copy of the MFAS of row 0 of the same frame
+   * - 1 to 3
+     - 7 to 15
      - Reserved, sent as ``00``
 
-A receiver ignores the reserved bytes. The overhead lies in the information
+These bytes are sent in both FEC modes, so there is one frame format. A
+receiver ignores the reserved bytes. The overhead lies in the information
 region, so it is protected by the code, but the receiver reads FAS, MFAS and
 the mode byte before decoding. The payload count is read after decoding.
 
@@ -211,6 +226,73 @@ which is the sequence of x^23 + x^18 + 1 started from all ones at the first
 bit of every frame. Line bit *n* of a frame is frame bit *n* xor z(*n*) for
 every *n* from 48 on. The 48 FAS bits are sent unscrambled. The transmitter
 encodes and then scrambles, and the receiver descrambles and then decodes.
+
+Lane marks
+~~~~~~~~~~
+
+The overhead of every row lies in exactly one lane of one line word, a
+different lane for each row, and starts at a lane word boundary. Row *r*
+starts at frame bit 32,640\ *r*, which is bit 0 of lane (4 - *r*) mod 4 of
+line word 0, 63, 127 or 191. The first 48 bits of each row's overhead are the
+row's mark, and a lane recognizes its logical lane number by the mark it
+carries.
+
+Because the scrambler restarts every frame, each mark has a fixed line image,
+the mark xor z(32,640\ *r* + *i*) for *i* = 0 to 47 (for row 0 the FAS itself,
+which is sent in clear). The words of rows 1 to 3 were derived from images
+chosen first by a seeded search (``dv/scripts/lane_images.py``). In the tables,
+bit *i* of a 48-bit value is bit *i* of the mark, so the lowest byte is
+overhead byte 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Logical lane
+     - Lane word
+     - Mark (bytes 0 to 5 before scrambling)
+     - Line image
+     - Scrambler over byte 6
+   * - 0
+     - 0
+     - 0
+     - ``0x282828F6F6F6`` (FAS)
+     - ``0x282828F6F6F6``
+     - ``0x00``
+   * - 1
+     - 3
+     - 63
+     - ``0x821EF2D7A778``
+     - ``0xB7D2D3B73BDF``
+     - ``0x20``
+   * - 2
+     - 2
+     - 127
+     - ``0x5E4D39B48CA6``
+     - ``0x9BB5FA23C77F``
+     - ``0x82``
+   * - 3
+     - 1
+     - 191
+     - ``0x53944006A481``
+     - ``0x4563A9607D9B``
+     - ``0x2B``
+
+The images were chosen so that a lane cannot take one mark for another or a
+shifted mark for a true one. Any two of the four images differ in at least 22
+bits. A 48-bit window that starts 1 to 47 bits after a mark start, and so lies
+in the fixed part of the overhead, differs from every image in at least 11
+known bits (the MFAS byte counts as unknown), apart from the FAS against its
+own shifts, where the repeated bytes leave 6. A window that overlaps a mark
+and the bits before it matches an image only if at least 40 bits that the mark
+does not fix agree by chance. The largest aperiodic correlation among the
+images is 16 of 48, leaving out the FAS against itself (28). A lane that
+carries only fill has no 48-bit window within 7 bits of an image.
+
+The marks are scrambled like the rest of the overhead because the one-lane
+receiver descrambles every bit from 48 on. A mark sent in clear would reach
+the decoder with about half its bits wrong in every frame, and those fixed
+errors would keep rows flagged in every block.
 
 Staircase code
 --------------
@@ -371,10 +453,133 @@ Loopback
 
 When ``CTRL.LOOPBACK`` is set, the receiver takes every transmit line word
 that is taken by the DSP, in the same cycle as the DSP, in place of
-``rx_line_*``. The ``rx_line_*`` inputs are then ignored.
+``rx_line_*``. The ``rx_line_*`` inputs are then ignored. In four-lane mode
+all four lanes take their quarter of that word in that cycle, with no skew.
 
 Receive path
 ------------
+
+Four-lane line
+~~~~~~~~~~~~~~
+
+``LANE_MODE.FOUR_LANE`` selects the lane mode, and it is taken when the
+receive datapath leaves reset, after ``rst_n`` or ``CTRL.RX_RESET``.
+``LANE_MODE`` bit 8 shows the mode in use. In one-lane mode the receive path
+is exactly as described in the rest of this section, and the deskew unit is
+idle. In four-lane mode the receive aligner takes its words from the deskew
+unit instead of the line.
+
+In four-lane mode each lane is a bit stream of its own. The lane words that
+lane *k* takes (``rx_line_valid_i[k]`` high) follow each other with no gap in
+the stream, and lane bit 128\ *w* + *i* is bit 128\ *k* + *i* of the lane's
+*w*-th valid word. The DSP may deliver the four logical lanes on the physical
+lanes in any order and with any skew up to the limit below. A lane frame is
+255 lane words (32,640 lane bits), and the lane word at position *p* (0 to
+254) of logical lane *L* holds line bits 512\ *p* + 128\ *L* to 512\ *p* +
+128\ *L* + 127 of a frame.
+
+**Lane alignment.** Every physical lane has its own lane aligner, with the
+rules of the receive aligner counted in lane words.
+
+* Out of frame the lane aligner looks for the four line images of `Lane
+  marks`_, exactly, at every bit offset of its stream. It follows one
+  candidate at a time, the match that starts earliest in the stream, and
+  ignores other matches until that candidate is confirmed or fails. The
+  candidate is confirmed when the same image is found exactly one lane frame
+  (32,640 lane bits) later. Otherwise the search goes on from the lane word
+  where the confirmation failed.
+* A confirmed image puts the lane in frame and gives its logical lane (the
+  FAS 0, row 3's image 1, row 2's image 2, row 1's image 3) and the position
+  of the word that starts with it (0, 191, 127 or 63).
+* In frame, the mark at its expected place is good when it has at most 3 bit
+  errors against the lane's own image. After 5 bad marks in a row the lane
+  goes out of frame (OOF) but keeps its position and keeps delivering with it
+  while it searches. A search that confirms the image and the bit place that
+  the held position predicts ends OOF. A search that confirms anything else
+  is a slip: the lane takes the new position and logical lane.
+* LOF of a lane is raised when its OOF has lasted 16 lane frame times (16 ×
+  255 valid lane words) and cleared after 16 lane frames in frame. A lane
+  leaves reset out of frame with LOF set.
+* The lane aligner delivers its stream cut into lane words that start at a
+  mark, each with its position in the lane frame. The MFAS copy of a lane is
+  byte 6 of its mark word xor the scrambler byte of `Lane marks`_.
+
+**Deskew.** The deskew unit joins the four lanes in these steps.
+
+1. Start. When the four lanes are in frame and carry four different logical
+   lanes, the unit takes the position *p0* of the last word that physical
+   lane 0 delivered, up to and including the first cycle in which all four
+   are in frame, and sets the start position *P* = (*p0* + 65) mod 255. Each
+   lane keeps its words from the first one at position *P* on, in a FIFO of
+   its own. From the first cycle in which all four FIFOs hold a word, the unit
+   reads one word of every lane in each cycle in which all four hold one, and
+   joins them in logical lane order into a 512-bit word. The word read at
+   position *p* is frame-aligned word *p* of a frame.
+2. Lock. A frame's four MFAS copies are compared when its word 191 is read,
+   if its words 0, 63, 127 and 191 were all read since the start. The unit
+   locks at the first frame whose four copies agree, and the first word that
+   it passes to the receive aligner is word 192 of that frame. Words read
+   before it are dropped. Before the lock, five frames in a row whose copies
+   disagree raise the MFAS cause and start again from step 1.
+3. Locked. The unit keeps the multiframe number *m* of the frames it reads,
+   taken from the agreeing copies at the lock and counted on by one a frame
+   (254 is followed by 0). A lane whose copy differs from *m* in five frames
+   in a row drops the lock with the MFAS cause. Copies are compared lane by
+   lane, because at a pre-FEC BER of 4.5 × 10\ :sup:`-3` a set of four copies
+   holds an error in about one frame in eight.
+
+The skew is the number of words that the fullest lane FIFO holds beyond the
+emptiest one. Because the four FIFOs start at the same position and are read
+together, that is the difference in words received since the start, with
+every gap of the valids included. The skew limit is 64 lane words (8,192
+bits). ``DESKEW_SKEW`` follows the skew from step 1 on and reads 0 before.
+
+The lock drops, and no word of the dropped frame position reaches the receive
+aligner, on any of these causes. Each has its bit in ``DESKEW_STATUS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - Lane OOF
+     - A lane goes out of frame after step 1
+   * - Slip
+     - A lane confirms a position other than the one it held, or the words
+       read together carry different positions
+   * - Lane map
+     - The four lanes are in frame and two of them carry the same logical
+       lane (and so one is missing). Raised also before step 1.
+   * - MFAS
+     - The rules of steps 2 and 3
+   * - Skew
+     - The skew exceeds the limit (65 lane words or more). It is raised before
+       any FIFO overflows.
+
+After a drop the unit stops its output at once, empties its FIFOs, raises
+``IRQ_STATUS.DESKEW_LOST`` and starts again from step 1. A lane that lags by
+65 to 190 words shows as a skew beyond the limit. A lane that lags by 191 to
+254 words, or by a whole lane frame, pairs its words with words of another
+frame at a skew within the limit, and the MFAS copies catch it. A lane that
+slips is out of frame after five lane frames, before any block that it has
+corrupted freezes, and the line stop that follows the drop leaves every such
+block unprotected (see `Unprotected words`_).
+
+**Receive aligner in four-lane mode.** The aligner finds the FAS at a fixed
+bit offset and keeps all its rules. When the deskew unit drops its lock, it
+forces the aligner out of frame at once. The aligner forgets its frame
+position, so that the next confirmed position flushes the window, and a word
+that entered the aligner in the three cycles before the force, or later, is
+not delivered. The force counts as an entry into OOF when the aligner was in
+frame. Multiframe lock and the receive mode are kept until the flush. The
+aligner's LOF counts the words that the deskew unit delivers, so it does not
+advance while the deskew unit is not locked.
+
+For example, with the lanes in frame at a skew of 10 words and physical lane
+0 last at position 40, the start position is 105. Word 0 of the next frame is
+read 150 words later, the copies of that frame are compared at its word 191,
+and word 192 is the first word delivered. The aligner confirms the FAS of the
+next frame but one and goes in frame there.
 
 Alignment
 ~~~~~~~~~
@@ -409,7 +614,10 @@ frame that arrives in lock.
 
 A frame-aligned word is complete when the line word that holds its last bit
 has been taken. Call that cycle the word's arrival. All receive timing below
-counts from arrivals.
+counts from arrivals. In four-lane mode the arrival is D_DESKEW = 7 cycles
+after the cycle in which the last lane word that holds any bit of the word
+has been taken, over all four lanes. D_DESKEW is readable in
+``LANE_MODE.DELAY``.
 
 Modes
 ~~~~~
@@ -644,7 +852,9 @@ A client word is presented exactly D_RX cycles after the frame-aligned word
 that holds its last byte departs from the window memory, which is *L* + D_RX
 cycles after that word's arrival unless it leaves early. D_RX is a constant
 of the design and is readable in ``BUILD.D_RX``. At the default *L* the total, which the
-requirements bound by 2,940 cycles, must hold.
+requirements bound by 2,940 cycles, must hold. In four-lane mode the latency
+measured from the latest lane is *L* + D_RX + D_DESKEW (2,560 cycles at the
+default *L*), and larger by its skew when measured from an earlier lane.
 
 Unprotected words
 ~~~~~~~~~~~~~~~~~
@@ -735,8 +945,9 @@ bit is 1.
        register value)
      - Registers, counters, receive path
    * - ``CTRL.RX_RESET``
-     - Aligner, window memory contents and timing, decode core, RS decoder,
-       deframer, receive mode. *L* is taken again on release.
+     - Deskew unit, aligner, window memory contents and timing, decode core,
+       RS decoder, deframer, receive mode. *L* and ``LANE_MODE.FOUR_LANE``
+       are taken again on release.
      - Registers, counters, transmit path
 
 No port accepts a transfer while the logic behind it is in reset.
@@ -746,7 +957,10 @@ datapath is in reset. Receive line words are ignored and
 ``pready_o`` is low while the block is in reset. After ``rst_n`` the first
 APB access may start in the cycle after the block leaves reset. After a soft
 reset the transmitter starts with MFAS 0 and a chain start, and the receiver
-starts out of frame.
+starts out of frame. A receive reset leaves every lane out of frame with LOF
+set, empties the lane FIFOs and clears the deskew lock without raising
+``DESKEW_LOST``. The causes in ``DESKEW_STATUS`` read 0 while
+``CTRL.RX_RESET`` is 1.
 
 Registers
 ---------
@@ -839,6 +1053,26 @@ nothing.
      - 0x2
      - [0] in frame, [1] LOF, [2] multiframe locked, [3] signal degrade,
        [4] receive mode RS, [5] transmit applied mode RS
+   * - 0x034
+     - LANE_MODE
+     - RW
+     - 0
+     - [0] FOUR_LANE (0 one-lane, 1 four-lane), taken when the receive
+       datapath leaves reset. RO: [8] mode in use, [23:16] DELAY, D_DESKEW
+       (7)
+   * - 0x038
+     - DESKEW_STATUS
+     - RO
+     - 0
+     - [0] locked, [7:4] in frame of physical lanes 3 to 0, [11:8] LOF of
+       physical lanes 3 to 0. Causes: [16] lane OOF, [17] slip, [18] lane
+       map, [19] MFAS, [20] skew.
+   * - 0x03C
+     - LANE_MAP
+     - RO
+     - 0
+     - [2k+1:2k] logical lane of physical lane *k*, [8+k] that lane is in
+       frame
    * - 0x040
      - CORR_ONES
      - RC
@@ -895,6 +1129,11 @@ nothing.
      - RC
      - 0
      - Cycles since the last clear, to scale DEC_ACTIVE
+   * - 0x06C
+     - DESKEW_SKEW
+     - RO
+     - 0
+     - [7:0] skew in lane words, see `Four-lane line`_
 
 The transmitter starts building frames as soon as it leaves reset, so
 ``TX_FILL`` and ``IRQ_STATUS`` bit 7 start counting fill words in the first
@@ -902,6 +1141,10 @@ frame unless the client has supplied data. Fill words are counted when the
 framer places them, which is up to 32 words ahead of the words that the DSP
 has taken, also while ``tx_line_ready_i`` is low. The receiver leaves reset out of
 frame with LOF set.
+
+``DESKEW_STATUS``, ``LANE_MAP`` and ``DESKEW_SKEW`` read 0 in one-lane mode.
+A cause bit of ``DESKEW_STATUS`` is set when its cause occurs and holds until
+the deskew unit locks again, so after a drop it tells why.
 
 Counters (RC) are 32 bits and saturate. A read returns the count and leaves
 it. A write of any value to a counter clears it. A frame time is the interval
@@ -950,6 +1193,8 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
      - Transmit fill word placed
    * - 8
      - Receive mode changed (``STATUS`` bit 4 changes)
+   * - 9
+     - DESKEW_LOST, the deskew lock dropped
 
 ``irq_o`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
 registered, so it follows the registers by one cycle.
@@ -1039,6 +1284,14 @@ the ports of ``dsn_fec``.
      - 1
      - 8
      - Fewest cycles from one frame-aligned word to the next
+   * - ``line_lanes``
+     - 4
+     - 4
+     - Receive line lanes in four-lane mode
+   * - ``skew_limit``
+     - 64
+     - 4
+     - Skew limit of the deskew unit, in lane words
 
 Small code
 ~~~~~~~~~~

@@ -97,6 +97,7 @@ module dsn_regs #(
   deskew_t deskew;
   // verilator lint_on UNUSEDSIGNAL
   logic    deskew_clear;
+  logic    locked_before;
   logic    lane_oof_seen;
   logic    slip_seen;
   logic    lane_missing_seen;
@@ -104,7 +105,7 @@ module dsn_regs #(
   logic    skew_seen;
 
   // Deskew state reads 0 in one-lane mode. Its causes are kept until the next lock, and a
-  // cause in the cycle of a lock wins.
+  // cause in the cycle the lock is taken wins.
   always_comb begin
     deskew = '0;
     if (events_i.four_lane) begin
@@ -112,16 +113,19 @@ module dsn_regs #(
     end
   end
 
-  assign deskew_clear = deskew.locked || ctrl[CTRL_RX_RESET] || !events_i.four_lane;
+  assign deskew_clear = (deskew.locked && !locked_before) || ctrl[CTRL_RX_RESET]
+      || !events_i.four_lane;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      locked_before     <= 1'b0;
       lane_oof_seen     <= 1'b0;
       slip_seen         <= 1'b0;
       lane_missing_seen <= 1'b0;
       mfas_seen         <= 1'b0;
       skew_seen         <= 1'b0;
     end else begin
+      locked_before     <= deskew.locked;
       lane_oof_seen     <= (lane_oof_seen && !deskew_clear) || deskew.lane_oof;
       slip_seen         <= (slip_seen && !deskew_clear) || deskew.slip;
       lane_missing_seen <= (lane_missing_seen && !deskew_clear) || deskew.lane_missing;
