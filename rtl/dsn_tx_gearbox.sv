@@ -88,6 +88,19 @@ module dsn_tx_gearbox #(
 
   localparam ctl_table_t CTL_TABLE = build_table();
 
+  // Quarter of the word that holds each row's overhead, the row's lane on the line
+  typedef logic [FRAME_ROWS-1:0][1:0] quarter_table_t;
+
+  function automatic quarter_table_t build_quarters();
+    quarter_table_t table_out;
+    for (int unsigned r = 0; r < FRAME_ROWS; r++) begin
+      table_out[r] = row_lane(r);
+    end
+    return table_out;
+  endfunction
+
+  localparam quarter_table_t OH_QUARTER = build_quarters();
+
   // Quarter rotation of the payload in each row
   function automatic logic [1:0] row_shift(logic [1:0] row);
     return row + 2'd1;
@@ -121,6 +134,8 @@ module dsn_tx_gearbox #(
   fec_mode_e                          frame_mode;
   logic                               chain_start;
   logic      [     OH_BYTES-1:0][7:0] oh_bytes;
+  logic                               oh_word;
+  logic      [              1:0]      oh_row;
   logic                               enc_valid;
   tx_word_t                           enc_word;
 
@@ -143,6 +158,7 @@ module dsn_tx_gearbox #(
       .take_i(emit && at_start),
       .frame_end_i(frame_end),
       .count_i(count),
+      .row_i(oh_row),
       .mfas_o(mfas),
       .frame_mode_o(frame_mode),
       .chain_start_o(chain_start),
@@ -150,6 +166,18 @@ module dsn_tx_gearbox #(
       .announced_o(announced_o),
       .applied_o(applied_o)
   );
+
+  // Frame row whose overhead starts in this word
+  always_comb begin
+    oh_word = 1'b0;
+    oh_row  = '0;
+    for (int unsigned r = 0; r < FRAME_ROWS; r++) begin
+      if (word_index == row_mark_position(r)) begin
+        oh_word = 1'b1;
+        oh_row  = 2'(r);
+      end
+    end
+  end
 
   // Word assembly
   assign fresh_word    = take_client ? head_data_i : '0;
@@ -167,8 +195,8 @@ module dsn_tx_gearbox #(
         end
       end
     end
-    if (at_start) begin
-      assembled[0] = QUARTER_W'(oh_bytes);
+    if (oh_word) begin
+      assembled[OH_QUARTER[oh_row]] = QUARTER_W'(oh_bytes);
     end
   end
 

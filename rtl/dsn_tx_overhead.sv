@@ -1,5 +1,5 @@
-// Transmit overhead: multiframe counter, the two-stage mode shadow and the row 0
-// overhead bytes. The mode register is taken when word 0 of a multiframe's first frame
+// Transmit overhead: multiframe counter, the two-stage mode shadow and the overhead bytes
+// of each frame row. The mode register is taken when word 0 of a multiframe's first frame
 // is sent, and the values of that word are driven through so it carries them already.
 module dsn_tx_overhead (
     input  logic                                                         clk,
@@ -9,6 +9,7 @@ module dsn_tx_overhead (
     input  logic                                                         take_i,
     input  logic                                                         frame_end_i,
     input  logic                   [                           7:0]      count_i,
+    input  logic                   [                           1:0]      row_i,
     output logic                   [dsn_fec_pkg::FRAME_INDEX_W-1:0]      mfas_o,
     output dsn_fec_pkg::fec_mode_e                                       frame_mode_o,
     output logic                                                         chain_start_o,
@@ -72,15 +73,17 @@ module dsn_tx_overhead (
   assign announced_o   = first ? mode_i : announced;
   assign applied_o     = first ? mode_i : applied;
 
-  // Row 0 overhead
+  // Overhead of row_i. Rows 1 to 3 carry their lane alignment word and a copy of the MFAS.
   always_comb begin
     bytes_o = '0;
     for (int unsigned b = 0; b < FAS_BITS / 8; b++) begin
-      bytes_o[b] = FAS_VALUE[8*b+:8];
+      bytes_o[b] = LANE_ALIGN_WORD[row_i][8*b+:8];
     end
-    bytes_o[OH_MFAS_BYTE]  = mfas;
-    bytes_o[OH_MODE_BYTE]  = (announced_now == MODE_RS) ? OH_MODE_RS : OH_MODE_STAIRCASE;
-    bytes_o[OH_COUNT_BYTE] = count_i;
+    bytes_o[OH_MFAS_BYTE] = mfas;
+    if (row_i == '0) begin
+      bytes_o[OH_MODE_BYTE]  = (announced_now == MODE_RS) ? OH_MODE_RS : OH_MODE_STAIRCASE;
+      bytes_o[OH_COUNT_BYTE] = count_i;
+    end
   end
 
 `ifndef SYNTHESIS
