@@ -227,6 +227,7 @@ module dsn_fec
       .line_valid_i(rx_in_valid),
       .line_data_i(rx_in_data),
       .force_mode_i(ctrl.rx_force),
+      .force_oof_i(1'b0),
       .word_o(rx_word),
       .valid_ahead_o(rx_valid_ahead),
       .in_frame_o(in_frame),

@@ -20,6 +20,8 @@ module dsn_rx_aligner
     input  logic                  line_valid_i,
     input  logic     [WORD_W-1:0] line_data_i,
     input  logic     [       1:0] force_mode_i,
+    // Deskew lock lost: out of frame at once and forget the position
+    input  logic                  force_oof_i,
     output rx_word_t              word_o,
     // word_o.valid two cycles ahead
     output logic                  valid_ahead_o,
@@ -222,6 +224,15 @@ module dsn_rx_aligner
         end
       end
 
+      // Forced out of frame, so that the next confirmed position flushes
+      if (force_oof_i) begin
+        have_position   <= 1'b0;
+        in_frame        <= 1'b0;
+        candidate_valid <= 1'b0;
+        bad_fas         <= '0;
+        oof_event_o     <= in_frame;
+      end
+
       // Loss of frame
       if (in_frame) begin
         oof_words <= '0;
@@ -262,8 +273,8 @@ module dsn_rx_aligner
       s3_checked <= 1'b0;
       s3_index   <= '0;
     end else begin
-      s3_valid   <= match_valid && (have_position || confirm);
-      s3_flush   <= confirm && !same_position;
+      s3_valid   <= match_valid && (have_position || confirm) && !force_oof_i;
+      s3_flush   <= confirm && !same_position && !force_oof_i;
       s3_checked <= confirm || in_frame;
       s3_index   <= (confirm && !same_position) ? '0 : this_index;
     end
@@ -584,6 +595,9 @@ module dsn_rx_aligner
 
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> 32'(s4_index) <= LAST_WORD);
+
+  a_forced_out :
+  assert property (@(posedge clk) disable iff (!rst_n) force_oof_i |=> !in_frame && !have_position);
 
   a_confirm_out_of_frame :
   assert property (@(posedge clk) disable iff (!rst_n) confirm |-> !in_frame);
