@@ -90,6 +90,28 @@ at the head that hit the same macro row are XOR-merged into one mask, up to
 four a cycle, and the mask is applied by a read and a write in cycles where
 arrival and departure leave the macro free.
 
+Lane aligner
+~~~~~~~~~~~~
+
+In four-lane mode each physical lane has its own ``dsn_rx_lane_align`` in
+front of the deskew unit. It keeps the last two valid lane words as a 256-bit
+window and compares every offset against the four mark images in one stage,
+so 512 match bits are registered. The next stage reduces them to the earliest
+match and its mark, and also picks the one match bit of the current
+candidate, so the frame state only sees a handful of registered bits. The
+word at offset *j* is window bits *j* + 1 to *j* + 128. Its last bit is
+always in the newer word, which keeps the delay from the lane word that
+completes a shifted word at five cycles whatever the offset. The in-frame
+check counts the errors of the first 48 bits of the word at the mark's
+position one stage after the shifter, as the receive aligner does for the FAS.
+Alone, the unit synthesizes to about 9,500 cells with 925 ps of slack at 320
+MHz (``make synth-unit-dsn_rx_lane_align``).
+
+The transmit side needs no lane logic. ``dsn_tx_overhead`` gives the
+overhead of the row that starts in the current word, and the gearbox puts it
+into that word's quarter (quarter 0 of word 0, 3 of word 63, 2 of word 127
+and 1 of word 191), where the row layout leaves 16 zero bytes.
+
 Receive mode and protection
 ---------------------------
 
