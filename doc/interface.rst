@@ -534,8 +534,9 @@ together, that is the difference in words received since the start, with
 every gap of the valids included. The skew limit is 64 lane words (8,192
 bits). ``DESKEW_SKEW`` follows the skew from step 1 on and reads 0 before.
 
-The lock drops, and no word of the dropped frame position reaches the receive
-aligner, on any of these causes. Each has its bit in ``DESKEW_STATUS``.
+The lock drops on any of these causes, and from then on no word reaches the
+receive aligner until the unit locks again. Each cause has its bit in
+``DESKEW_STATUS``.
 
 .. list-table::
    :header-rows: 1
@@ -575,8 +576,8 @@ frame. Multiframe lock and the receive mode are kept until the flush. The
 aligner's LOF counts the words that the deskew unit delivers, so it does not
 advance while the deskew unit is not locked.
 
-For example, with the lanes in frame at a skew of 10 words and physical lane
-0 last at position 40, the start position is 105. Word 0 of the next frame is
+For example, when the four lanes are in frame at a skew of 10 words and the
+last word of physical lane 0 is at position 40, the start position is 105. Word 0 of the next frame is
 read 150 words later, the copies of that frame are compared at its word 191,
 and word 192 is the first word delivered. The aligner confirms the FAS of the
 next frame but one and goes in frame there.
