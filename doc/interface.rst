@@ -506,10 +506,12 @@ rules of the receive aligner counted in lane words.
 
 **Deskew.** The deskew unit joins the four lanes in these steps.
 
-1. Start. When the four lanes are in frame and carry four different logical
-   lanes, the unit takes the position *p0* of the last word that physical
-   lane 0 delivered, up to and including the first cycle in which all four
-   are in frame, and sets the start position *P* = (*p0* + 65) mod 255. Each
+1. Start. The unit waits for the first cycle in which the four lanes are in
+   frame with four different logical lanes and physical lane 0 has delivered
+   a word since it went in frame. It takes the position *p0* of the last word
+   that physical lane 0 delivered up to and including that cycle, and sets
+   the start position *P* = (*p0* + 65) mod 255. After a drop the same rule
+   applies from the cycle of the drop on. Each
    lane keeps its words from the first one at position *P* on, in a FIFO of
    its own. From the first cycle in which all four FIFOs hold a word, the unit
    reads one word of every lane in each cycle in which all four hold one, and
@@ -568,7 +570,8 @@ block unprotected (see `Unprotected words`_).
 
 **Receive aligner in four-lane mode.** The aligner finds the FAS at a fixed
 bit offset and keeps all its rules. When the deskew unit drops its lock, it
-forces the aligner out of frame at once. The aligner forgets its frame
+forces the aligner out of frame at once, and it holds the force until it
+locks again. The aligner forgets its frame
 position, so that the next confirmed position flushes the window, and a word
 that entered the aligner in the three cycles before the force, or later, is
 not delivered. The force counts as an entry into OOF when the aligner was in
