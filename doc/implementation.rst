@@ -1604,6 +1604,53 @@ laid out again. Its routed netlist in the table is of the RTL before the
 rewrite and under the earlier budget of ``col_load_o``, and it was not
 compared with the rewritten RTL.
 
+Units changed for four-lane mode
+-------------------------------
+
+The four-lane changes touch three units that the tables above give for the
+release RTL: the receive aligner (its force out of frame), the transmit
+framer (the overhead of rows 1 to 3) and the register file (the lane mode
+and deskew registers). We synthesized, laid out and proved each of them
+again on the RTL of commit 56b98b4, alone as before, with ``PNR_CORES=2`` and ``SYN_THREADS=2`` while the
+machine's load average stood between 17 and 27. The lane aligner was
+synthesized alone from a file list of its own, before the deskew unit had
+joined the top's lists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis: cells, worst setup slack, layout estimate (ps)
+     - Layout: cells, setup WC / BC, hold WC / BC (ps)
+     - Router DRC, unrouted nets
+     - Equivalence of the routed netlist
+   * - ``dsn_rx_aligner``
+     - 21,922, +158, +50
+     - 26,400, +186 / +360, +14 / +6
+     - 0, 0
+     - equivalent (exit 0), 95 s
+   * - ``dsn_tx_framer``
+     - 75,562, +958, +590
+     - 91,167, +518 / +736, +11 / +10
+     - 0, 0
+     - equivalent (exit 0), 62 s
+   * - ``dsn_regs``
+     - 2,784, +657, +654
+     - 3,516, +709 / +852, +9 / +7
+     - 0, 0
+     - equivalent (exit 0), 5 s
+   * - ``dsn_rx_lane_align``
+     - 9,477, +925, +924
+     - not laid out alone
+     -
+     -
+
+The aligner, framer and register file layouts took 4 min 50 s, 7 min 49 s
+and 1 min 22 s. The
+framer's layout estimate fell from +814 to +590 ps, because the word index
+now also picks the quarter that takes the overhead on the way into the
+encoder word. Its worst path in the layout is still above +500 ps.
+
 What was not run
 ----------------
 
