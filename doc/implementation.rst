@@ -1605,7 +1605,7 @@ rewrite and under the earlier budget of ``col_load_o``, and it was not
 compared with the rewritten RTL.
 
 Units changed for four-lane mode
--------------------------------
+--------------------------------
 
 The four-lane changes touch three units that the tables above give for the
 release RTL: the receive aligner (its force out of frame), the transmit
