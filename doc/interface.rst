@@ -498,7 +498,8 @@ rules of the receive aligner counted in lane words.
   the held position predicts ends OOF. A search that confirms anything else
   is a slip: the lane takes the new position and logical lane.
 * LOF of a lane is raised when its OOF has lasted 16 lane frame times (16 ×
-  255 valid lane words) and cleared after 16 lane frames in frame. A lane
+  255 valid lane words). It is cleared at the mark that ends the 16th lane
+  frame in frame, 16 × 255 valid lane words after the confirming mark. A lane
   leaves reset out of frame with LOF set.
 * The lane aligner delivers its stream cut into lane words that start at a
   mark, each with its position in the lane frame. The MFAS copy of a lane is

@@ -275,11 +275,12 @@ module dsn_rx_lane_align
         end
       end
 
-      // Loss of frame
+      // Loss of frame. The confirming mark is checked too, so sixteen lane frames in frame
+      // end at the seventeenth check.
       if (in_frame) begin
         oof_words <= '0;
         if (mark_check && lof) begin
-          if (good_frames == 5'(LOF_CLEAR_FRAMES - 1)) begin
+          if (good_frames == 5'(LOF_CLEAR_FRAMES)) begin
             lof         <= 1'b0;
             good_frames <= '0;
           end else begin
