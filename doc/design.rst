@@ -104,8 +104,8 @@ always in the newer word, which keeps the delay from the lane word that
 completes a shifted word at five cycles whatever the offset. The in-frame
 check counts the errors of the first 48 bits of the word at the mark's
 position one stage after the shifter, as the receive aligner does for the FAS.
-Alone, the unit synthesizes to about 9,500 cells with 925 ps of slack at 320
-MHz (``make synth-unit-dsn_rx_lane_align``).
+Alone, the unit synthesizes to about 9,500 cells with about 1 ns of slack at
+320 MHz (``make synth-unit-dsn_rx_lane_align``).
 
 The transmit side needs no lane logic. ``dsn_tx_overhead`` gives the
 overhead of the row that starts in the current word, and the gearbox puts it

@@ -1613,8 +1613,8 @@ framer (the overhead of rows 1 to 3) and the register file (the lane mode
 and deskew registers). We synthesized, laid out and proved each of them
 again on the RTL of commit 56b98b4, alone as before, with ``PNR_CORES=2`` and ``SYN_THREADS=2`` while the
 machine's load average stood between 17 and 27. The lane aligner was
-synthesized alone from a file list of its own, before the deskew unit had
-joined the top's lists.
+synthesized alone on commit 37f4382, from a file list of its own, before the
+deskew unit had joined the top's lists.
 
 .. list-table::
    :header-rows: 1
@@ -1640,7 +1640,7 @@ joined the top's lists.
      - 0, 0
      - equivalent (exit 0), 5 s
    * - ``dsn_rx_lane_align``
-     - 9,477, +925, +924
+     - 9,482, +1,071, +1,056
      - not laid out alone
      -
      -
