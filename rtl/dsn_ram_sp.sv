@@ -13,6 +13,7 @@ module dsn_ram_sp #(
 );
 
   localparam int unsigned MACRO_DEPTH = 256;
+  localparam int unsigned MACRO_SHORT_DEPTH = 64;
   localparam int unsigned MACRO_WIDE = 256;
   localparam int unsigned MACRO_NARROW = 32;
 
@@ -37,6 +38,17 @@ module dsn_ram_sp #(
           .addr_in(addr_i),
           .wd_in  (wdata_i[tile*MACRO_NARROW+:MACRO_NARROW]),
           .rd_out (rdata_o[tile*MACRO_NARROW+:MACRO_NARROW])
+      );
+    end
+  end else if (DEPTH == MACRO_SHORT_DEPTH && WIDTH % MACRO_WIDE == 0) begin : g_macro_short
+    for (genvar tile = 0; tile < WIDTH / MACRO_WIDE; tile++) begin : g_tile
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i[tile*MACRO_WIDE+:MACRO_WIDE]),
+          .rd_out (rdata_o[tile*MACRO_WIDE+:MACRO_WIDE])
       );
     end
   end else begin : g_array

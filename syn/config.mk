@@ -6,11 +6,13 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
 
-# Window memory and client FIFO macros
+# Window memory, client FIFO and lane FIFO macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow and fast corners, both timed and repaired. CORNER picks the libraries of

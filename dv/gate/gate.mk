@@ -24,7 +24,8 @@ GATE_TIME     ?= /usr/bin/time -f '%e s wall, %M kB peak'
 GATE_GLUE      = $(abspath $(GATE_NETLIST)/glue/$(TOP).v)
 GATE_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS     = $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
-GATE_MACROS   := $(abspath rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram7_256x32.sv)
+GATE_MACROS   := $(abspath rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram7_256x32.sv \
+                   rtl/macros/fakeram7_64x256.sv)
 
 # The testbench builds take our own models of the sequential cells in place of the kit's,
 # whose flops update in the active region and race the RTL flops of a part that sit on a
