@@ -21,6 +21,10 @@ rtl/dsn_sc_arrival.sv
 rtl/dsn_rx_align_match.sv
 rtl/dsn_rx_align_descrambler.sv
 rtl/dsn_rx_aligner.sv
+rtl/dsn_rx_lane_align.sv
+rtl/dsn_rx_lane_fifo.sv
+rtl/dsn_rx_lane_reassembly.sv
+rtl/dsn_rx_deskew.sv
 rtl/dsn_window_departure.sv
 rtl/dsn_window_flip_in.sv
 rtl/dsn_window_rmw.sv

@@ -18,8 +18,8 @@ module dsn_fec
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  test_mode_i,
-    // receive line
-    input  logic                  rx_line_valid_i,
+    // receive line, one valid per lane
+    input  logic [LINE_LANES-1:0] rx_line_valid_i,
     input  logic [    WORD_W-1:0] rx_line_data_i,
     // receive client
     output logic                  rx_client_tvalid_o,
@@ -204,8 +204,54 @@ module dsn_fec
   logic              rx_in_valid;
   logic [WORD_W-1:0] rx_in_data;
 
-  assign rx_in_valid = ctrl.loopback ? (tx_line_valid_o & tx_line_ready_i) : rx_line_valid_i;
+  assign rx_in_valid = ctrl.loopback ? (tx_line_valid_o & tx_line_ready_i) : rx_line_valid_i[0];
   assign rx_in_data  = ctrl.loopback ? tx_line_data_o : rx_line_data_i;
+
+  // Lane mode follows the register while the receive datapath is in reset and holds after
+  logic four_lane;
+
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      four_lane <= 1'b0;
+    end else if (!rx_rst_n) begin
+      four_lane <= ctrl.four_lane;
+    end
+  end
+
+  // Deskew, four-lane mode only
+  logic    [LINE_LANES-1:0] rx_lane_valid;
+  logic                     deskew_valid;
+  logic    [    WORD_W-1:0] deskew_data;
+  // Goes to the receive aligner's force input once that input exists
+  // verilator lint_off UNUSEDSIGNAL
+  logic                     deskew_force_oof;
+  // verilator lint_on UNUSEDSIGNAL
+  deskew_t                  deskew_status;
+
+  assign rx_lane_valid = ctrl.loopback ? {LINE_LANES{tx_line_valid_o & tx_line_ready_i}}
+      : rx_line_valid_i;
+
+  dsn_rx_deskew #(
+      .CFG(CFG)
+  ) u_rx_deskew (
+      .clk(clk),
+      .rst_n(rx_rst_n),
+      .test_mode_i(test_mode_i),
+      .enable_i(four_lane),
+      .line_valid_i(rx_lane_valid),
+      .line_data_i(rx_in_data),
+      .word_valid_o(deskew_valid),
+      .word_data_o(deskew_data),
+      .force_oof_o(deskew_force_oof),
+      .status_o(deskew_status)
+  );
+
+  // Aligner input, no added cycle in one-lane mode
+  logic              align_valid;
+  logic [WORD_W-1:0] align_data;
+
+  assign align_valid = four_lane ? deskew_valid : rx_in_valid;
+  assign align_data  = four_lane ? deskew_data : rx_in_data;
 
   // Aligner
   rx_word_t rx_word;
@@ -224,8 +270,8 @@ module dsn_fec
   ) u_rx_aligner (
       .clk(clk),
       .rst_n(rx_rst_n),
-      .line_valid_i(rx_in_valid),
-      .line_data_i(rx_in_data),
+      .line_valid_i(align_valid),
+      .line_data_i(align_data),
       .force_mode_i(ctrl.rx_force),
       .word_o(rx_word),
       .valid_ahead_o(rx_valid_ahead),
@@ -388,6 +434,8 @@ module dsn_fec
     events.fill_event     = tx_fill_event;
     events.tx_frame_event = tx_frame_event;
     events.dec_active     = dec_active;
+    events.four_lane      = four_lane;
+    events.deskew         = deskew_status;
   end
 
 endmodule

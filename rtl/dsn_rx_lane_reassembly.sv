@@ -156,35 +156,38 @@ module dsn_rx_lane_reassembly
 
   assign distinct = &logical_seen;
 
-  // Last position of physical lane 0
+  // Start position that the last word of physical lane 0 gives
   logic      lane0_seen;
-  position_t lane0_position;
+  position_t lane0_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane0_seen     <= 1'b0;
-      lane0_position <= '0;
+      lane0_seen  <= 1'b0;
+      lane0_start <= '0;
     end else if (!lane_status_i[0].in_frame) begin
       lane0_seen <= 1'b0;
     end else if (lane_word_i[0].valid) begin
-      lane0_seen     <= 1'b1;
-      lane0_position <= lane_word_i[0].position;
+      lane0_seen  <= 1'b1;
+      lane0_start <= step_position(lane_word_i[0].position, LIMIT + 1);
     end
   end
 
-  // Start position and FIFO writes
+  // Start position and FIFO writes. A lane that leads lane 0 by exactly the limit reaches
+  // the start position in the start cycle itself, so that cycle writes too.
   position_t             start_position;
+  position_t             wanted_position;
   logic      [LANES-1:0] armed;
   logic                  start;
   logic                  drop;
 
   assign start = (state == IDLE) && enable_i && (&in_frame) && distinct && lane0_seen;
+  assign wanted_position = start ? lane0_start : start_position;
 
   always_comb begin
     for (int lane = 0; lane < int'(LANES); lane++) begin
       push_o[lane] = lane_word_i[lane];
-      push_o[lane].valid = active && !drop && lane_word_i[lane].valid
-          && (armed[lane] || lane_word_i[lane].position == start_position);
+      push_o[lane].valid = (active || start) && !drop && lane_word_i[lane].valid
+          && (armed[lane] || lane_word_i[lane].position == wanted_position);
     end
   end
 
@@ -193,8 +196,10 @@ module dsn_rx_lane_reassembly
       start_position <= '0;
       armed          <= '0;
     end else if (start) begin
-      start_position <= step_position(lane0_position, LIMIT + 1);
-      armed          <= '0;
+      start_position <= lane0_start;
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        armed[lane] <= push_o[lane].valid;
+      end
     end else if (!active || drop) begin
       armed <= '0;
     end else begin
@@ -285,22 +290,62 @@ module dsn_rx_lane_reassembly
     end
   end
 
-  assign mfas_fail = set_done && !set_agrees && 32'(misses) == MFAS_MISSES - 1;
+  // Before the lock the four copies of a frame must agree, in lock each copy must match
+  // the multiframe count, lane by lane
+  mfas_t                  frame_count;
+  mfas_t                  agreed;
+  logic                   frame_end;
+  logic  [LANES-1:0][2:0] lane_misses;
+  logic  [LANES-1:0]      lane_miss;
+  logic                   set_fail;
+  logic                   lane_fail;
+
+  assign agreed    = at_marker[0] ? read_copy[0] : copy[0];
+  assign frame_end = read_valid && (32'(read_position) == LANE_FRAME - 1);
+  assign set_fail  = state == RUN && set_done && !set_agrees && 32'(misses) == MFAS_MISSES - 1;
+
+  always_comb begin
+    lane_fail = 1'b0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_miss[lane] = state == LOCKED && at_marker[lane] && read_copy[lane] != frame_count;
+      if (lane_miss[lane] && 32'(lane_misses[lane]) == MFAS_MISSES - 1) begin
+        lane_fail = 1'b1;
+      end
+    end
+  end
+
+  assign mfas_fail = set_fail || lane_fail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_seen <= '0;
-      misses    <= '0;
+      copy_seen   <= '0;
+      misses      <= '0;
+      frame_count <= '0;
+      lane_misses <= '0;
     end else if (!active || drop) begin
-      copy_seen <= '0;
-      misses    <= '0;
-    end else if (read_valid && read_position == LAST_MARKER) begin
-      copy_seen <= '0;
-      if (set_done) begin
-        misses <= set_agrees ? '0 : misses + 1'b1;
-      end
+      copy_seen   <= '0;
+      misses      <= '0;
+      lane_misses <= '0;
     end else begin
-      copy_seen <= copy_seen | at_marker;
+      if (read_valid && read_position == LAST_MARKER) begin
+        copy_seen <= '0;
+        if (set_done && state == RUN) begin
+          misses <= set_agrees ? '0 : misses + 1'b1;
+        end
+      end else begin
+        copy_seen <= copy_seen | at_marker;
+      end
+      // Taken from the agreeing set at the lock, counted on at every frame end after
+      if (state == RUN) begin
+        frame_count <= agreed;
+      end else if (frame_end) begin
+        frame_count <= (32'(frame_count) >= CFG.mf_frames - 1) ? '0 : frame_count + 1'b1;
+      end
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (state == LOCKED && at_marker[lane]) begin
+          lane_misses[lane] <= lane_miss[lane] ? lane_misses[lane] + 1'b1 : '0;
+        end
+      end
     end
   end
 
@@ -405,7 +450,7 @@ module dsn_rx_lane_reassembly
   end
 
   // Output stops with the drop and starts with the word after the first agreeing set
-  assign word_valid_o = read_valid && state == LOCKED;
+  assign word_valid_o = read_valid && state == LOCKED && !drop;
   assign word_data_o  = read_data;
   assign force_oof_o  = enable_i && state != LOCKED;
 

@@ -54,7 +54,7 @@ module dsn_gate_reset_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .test_mode_i       (1'b0),
-      .rx_line_valid_i   (rx_line_valid),
+      .rx_line_valid_i   ({3'b000, rx_line_valid}),
       .rx_line_data_i    (rx_line_data),
       .rx_client_tvalid_o(rx_client_tvalid),
       .rx_client_tdata_o (rx_client_tdata),
