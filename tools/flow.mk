@@ -5,7 +5,8 @@ POPPY   ?= poppy
 
 ELAB_BLACKBOXES := syn/cells/asap7_blackboxes.v
 ELAB_OPTIONS    := --rules chip --no-latches --ours $(ELAB_BLACKBOXES) --empty-blackboxes \
-                   --blackbox ICGx1_ASAP7_75t_R --blackbox fakeram7_256x256 --blackbox fakeram7_256x32
+                   --blackbox ICGx1_ASAP7_75t_R --blackbox fakeram7_256x256 --blackbox fakeram7_256x32 \
+                   --blackbox fakeram7_64x256
 
 .PHONY: elab elab-full elab-lite
 
@@ -53,7 +54,8 @@ SYNTH_LIB_FILES = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
-                  $(ASAP7_LIB_DIR)/fakeram7_256x32.lib
+                  $(ASAP7_LIB_DIR)/fakeram7_256x32.lib \
+                  $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 
 SYN_UNITS := dsn_bch_decoder dsn_syndrome_store dsn_window_scheduler dsn_window_memory \
              dsn_rx_aligner dsn_rx_deframer dsn_tx_framer dsn_sc_encoder dsn_sc_arrival \
