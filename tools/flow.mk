@@ -59,7 +59,7 @@ SYNTH_LIB_FILES = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 
 SYN_UNITS := dsn_bch_decoder dsn_syndrome_store dsn_window_scheduler dsn_window_memory \
              dsn_rx_aligner dsn_rx_deframer dsn_tx_framer dsn_sc_encoder dsn_sc_arrival \
-             dsn_rs_decoder dsn_rs_encoder
+             dsn_rs_decoder dsn_rs_encoder dsn_rx_deskew
 
 # Units laid out at the formal size, through wrappers that give the unit its port types
 # at that size. Each takes its own file list for synthesis and the equivalence reference.
