@@ -222,10 +222,7 @@ module dsn_fec
   logic    [LINE_LANES-1:0] rx_lane_valid;
   logic                     deskew_valid;
   logic    [    WORD_W-1:0] deskew_data;
-  // Goes to the receive aligner's force input once that input exists
-  // verilator lint_off UNUSEDSIGNAL
   logic                     deskew_force_oof;
-  // verilator lint_on UNUSEDSIGNAL
   deskew_t                  deskew_status;
 
   assign rx_lane_valid = ctrl.loopback ? {LINE_LANES{tx_line_valid_o & tx_line_ready_i}}
@@ -273,7 +270,7 @@ module dsn_fec
       .line_valid_i(align_valid),
       .line_data_i(align_data),
       .force_mode_i(ctrl.rx_force),
-      .force_oof_i(1'b0),
+      .force_oof_i(deskew_force_oof),
       .word_o(rx_word),
       .valid_ahead_o(rx_valid_ahead),
       .in_frame_o(in_frame),
