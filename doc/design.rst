@@ -112,6 +112,42 @@ overhead of the row that starts in the current word, and the gearbox puts it
 into that word's quarter (quarter 0 of word 0, 3 of word 63, 2 of word 127
 and 1 of word 191), where the row layout leaves 16 zero bytes.
 
+Lane FIFOs and reassembly
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane FIFO (``dsn_rx_lane_fifo``) keeps its words in one
+fakeram7_64x256, two lane words a row. The macro has one port, so it takes
+writes and reads on alternate cycles. A tail queue of four words in flops
+pairs the incoming words for the macro, and a head queue of four words in
+flops is what the reassembly reads. While the macro and the tail are empty a
+word goes straight into the head. The oldest word that a FIFO holds is then
+readable one cycle after its push, whatever the fill, and the last lane,
+whose FIFO is nearly empty, always sees the same two-cycle delay through the
+FIFO and the read register. The tail moves into the head while nothing waits
+in the macro, and goes to the macro on a write slot once it holds three
+words. A read slot fetches a row when the head has room for the pair,
+counting a pop in the same cycle, because the pair lands a cycle later. The
+first versions of these rules let the head run dry behind a word in the
+macro, and the tail overflow when pops came on every other cycle. The FIFO
+proof found both. A FIFO holds 136 words (128 in the macro and 8 in flops).
+
+The reassembly (``dsn_rx_lane_reassembly``) follows the steps of the
+specification. It keeps the start position ready as the position of lane 0's
+last word plus 65, so that the start cycle itself can write a lane that leads
+lane 0 by exactly the limit. It reads in every cycle in which all four heads
+are valid and puts the words in logical order in the same cycle, from a map
+taken at the start, so the read register is the unit's output. The MFAS
+copies are taken from the words read, which compares them at matching
+positions. The skew comes from the FIFO levels through three register
+stages. A FIFO reaches 65 words when the skew first exceeds the limit, and
+about 70 by the time the lock drops, well short of its 136.
+
+In one-lane mode the unit's clock is gated off and its outputs keep their
+reset values. The lane mode is taken while the receive datapath is in reset,
+so the first cycle after that reset already runs in the new mode. Alone, the
+unit with its four lane aligners synthesizes to 74,605 cells and four macros,
+with 553 ps of slack at 320 MHz (``make synth-unit-dsn_rx_deskew``).
+
 Receive mode and protection
 ---------------------------
 
