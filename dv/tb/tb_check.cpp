@@ -331,6 +331,23 @@ void LinePath::add_burst(uint64_t start, int length) { bursts_.emplace_back(star
 
 void LinePath::push(const Word& word) {
   static_cast<void>(carry_);
+  if (four_lanes_) {
+    for (int p = 0; p < 4; ++p) {
+      Lane& lane = lanes_[p];
+      uint8_t bits[128];
+      for (int i = 0; i < 128; ++i)
+        bits[i] = lane.noise ? static_cast<uint8_t>(rng_.next() & 1) : word.bit(128 * order_[p] + i);
+      int from = 0;
+      if (lane.drop > 0) {
+        from = std::min(lane.drop, 128);
+        lane.drop -= from;
+        lane.delay_bits -= from;
+      }
+      lane_push(lane, bits + from, 128 - from);
+      lane.quarter_ends.push_back(lane.pushed);
+    }
+    return;
+  }
   // Previous transmit word, random before the first one
   if (queue_.empty() && arrivals_.empty() && carry_.empty()) {
     carry_.resize(sizeof(Word));
@@ -369,6 +386,96 @@ bool LinePath::drive(uint64_t cycle, Word& word) {
 }
 
 uint64_t LinePath::arrival_of_bit(uint64_t bit) const { return arrivals_.at(bit / dsn::kWordBits); }
+
+void LinePath::set_four_lanes(bool on) {
+  four_lanes_ = on;
+  prefix_bits_ = 0;
+}
+
+void LinePath::set_lane_order(const std::array<int, 4>& logical) { order_ = logical; }
+
+void LinePath::lane_push(Lane& lane, const uint8_t* bits, int count) {
+  if (lane.head > 65536) {
+    lane.bits.erase(lane.bits.begin(), lane.bits.begin() + static_cast<std::ptrdiff_t>(lane.head));
+    lane.head = 0;
+  }
+  lane.bits.insert(lane.bits.end(), bits, bits + count);
+  lane.pushed += count;
+}
+
+void LinePath::set_lane_skew(int physical, uint64_t bits) {
+  Lane& lane = lanes_[physical];
+  std::vector<uint8_t> prefix(bits);
+  for (auto& bit : prefix) bit = static_cast<uint8_t>(rng_.next() & 1);
+  lane_push(lane, prefix.data(), static_cast<int>(prefix.size()));
+  lane.delay_bits += bits;
+}
+
+void LinePath::slip_lane(int physical, int bits) {
+  Lane& lane = lanes_[physical];
+  if (bits < 0) {
+    lane.drop += -bits;
+    return;
+  }
+  std::vector<uint8_t> extra(bits);
+  for (auto& bit : extra) bit = static_cast<uint8_t>(rng_.next() & 1);
+  lane_push(lane, extra.data(), bits);
+  lane.delay_bits += bits;
+}
+
+// Data lane words waiting on the slowest lane, beyond its skew, so that the transmit
+// side follows the slowest lane and the lanes keep their skew
+size_t LinePath::lane_backlog() const {
+  size_t most = 0;
+  for (const Lane& lane : lanes_) {
+    const uint64_t waiting = (lane.bits.size() - lane.head) / 128;
+    const uint64_t skew = lane.delay_bits / 128;
+    if (waiting > skew) most = std::max<size_t>(most, waiting - skew);
+  }
+  return most;
+}
+
+uint64_t LinePath::quarter_arrival(int physical, uint64_t tx_word) const {
+  const Lane& lane = lanes_[physical];
+  return tx_word < lane.arrivals.size() ? lane.arrivals[tx_word] : UINT64_MAX;
+}
+
+void LinePath::complete_words() {
+  while (true) {
+    const uint64_t index = arrivals_.size();
+    uint64_t latest = 0;
+    for (const Lane& lane : lanes_) {
+      if (index >= lane.arrivals.size()) return;
+      latest = std::max(latest, lane.arrivals[index]);
+    }
+    arrivals_.push_back(latest);
+  }
+}
+
+uint32_t LinePath::drive_lanes(uint64_t cycle, Word& word) {
+  uint32_t valid = 0;
+  Word errors;
+  if (ber_ > 0) channel_.bsc(errors, ber_);
+  for (int p = 0; p < 4; ++p) {
+    Lane& lane = lanes_[p];
+    if (!lane.pattern.next(cycle) || lane.bits.size() - lane.head < 128) continue;
+    valid |= 1u << p;
+    for (int i = 0; i < 128; ++i) {
+      const bool error = errors.bit(128 * p + i);
+      word.set_bit(128 * p + i, lane.bits[lane.head + i] ^ error);
+      bits_flipped_ += error;
+    }
+    lane.head += 128;
+    lane.popped += 128;
+    ++lane.words_out;
+    while (!lane.quarter_ends.empty() && lane.quarter_ends.front() <= lane.popped) {
+      lane.quarter_ends.pop_front();
+      lane.arrivals.push_back(cycle);
+    }
+  }
+  complete_words();
+  return valid;
+}
 
 // ---------------------------------------------------------------------------
 

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdarg>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -197,7 +198,7 @@ class LinePath {
   void push(const Word& word);
   // Receive line inputs for this cycle; returns true with the word when valid
   bool drive(uint64_t cycle, Word& word);
-  size_t queued() const { return queue_.size(); }
+  size_t queued() const { return four_lanes_ ? lane_backlog() : queue_.size(); }
   void clear_queue() { queue_.clear(); }
 
   // Receive line word holding stream bit `bit`, and when it arrived
@@ -207,7 +208,55 @@ class LinePath {
   uint64_t words_out() const { return arrivals_.size(); }
   uint64_t bits_flipped() const { return bits_flipped_; }
 
+  // Four lanes. Physical lane p carries the quarter of logical lane order[p] of every
+  // transmit word, delayed by its own skew and sent on its own valid. In this mode a
+  // receive word counts as arrived in the cycle its last quarter arrives, on any lane.
+  void set_four_lanes(bool on);
+  bool four_lanes() const { return four_lanes_; }
+  // From the next transmit word on
+  void set_lane_order(const std::array<int, 4>& logical);
+  const std::array<int, 4>& lane_order() const { return order_; }
+  void set_lane_pattern(int physical, const Pattern& p) { lanes_[physical].pattern = p; }
+  // Before traffic: the lane starts with `bits` random bits
+  void set_lane_skew(int physical, uint64_t bits);
+  // From the next transmit word: `bits` > 0 inserts that many random bits into the
+  // lane, `bits` < 0 drops that many of its data bits
+  void slip_lane(int physical, int bits);
+  // From the next transmit word the lane carries random bits in place of its quarters
+  void set_lane_noise(int physical, bool on) { lanes_[physical].noise = on; }
+  // Receive line inputs for this cycle in four-lane mode: the valid of each physical
+  // lane in bits 3:0, and the word
+  uint32_t drive_lanes(uint64_t cycle, Word& word);
+  // Lane words delivered on a physical lane, and the lane's delay now in bits
+  uint64_t lane_words_out(int physical) const { return lanes_[physical].words_out; }
+  uint64_t lane_delay_bits(int physical) const { return lanes_[physical].delay_bits; }
+  // Cycle in which the quarter of transmit word `tx_word` arrived on a physical lane,
+  // UINT64_MAX while it has not
+  uint64_t quarter_arrival(int physical, uint64_t tx_word) const;
+
  private:
+  struct Lane {
+    Pattern pattern = Pattern::always();
+    std::vector<uint8_t> bits;  // lane stream, one bit a byte, from `head` on
+    size_t head = 0;
+    uint64_t pushed = 0;        // stream bits pushed, skew and slips included
+    uint64_t popped = 0;
+    uint64_t delay_bits = 0;    // stream bits ahead of the data of the next quarter
+    uint64_t words_out = 0;
+    int drop = 0;               // data bits still to drop
+    bool noise = false;
+    std::deque<uint64_t> quarter_ends;  // stream bit after each quarter not yet arrived
+    uint64_t quarters_done = 0;
+    std::vector<uint64_t> arrivals;     // by transmit word
+  };
+  void lane_push(Lane& lane, const uint8_t* bits, int count);
+  size_t lane_backlog() const;
+  void complete_words();
+
+  bool four_lanes_ = false;
+  std::array<int, 4> order_ = {0, 1, 2, 3};
+  std::array<Lane, 4> lanes_;
+
   dsn::Channel channel_;
   dsn::Xoshiro256 rng_;
   Pattern pattern_;
