@@ -13,6 +13,17 @@ constexpr int kMfasByte = 6;
 constexpr int kModeByte = 7;
 constexpr int kCountByte = 8;
 
+// Line images of the lane markers of rows 1 to 3, bit i the marker's line bit i
+constexpr uint64_t kMarkerImages[kFrameRows] = {0x282828F6F6F6ull, 0xB7D2D3B73BDFull, 0x9BB5FA23C77Full, 0x4563A9607D9Bull};
+
+// Scrambler bits z(n) to z(n + count - 1), bit i = z(n + i)
+uint64_t keystream_bits(int n, int count) {
+  const std::vector<uint8_t>& bytes = scrambler_keystream_bytes();
+  uint64_t v = 0;
+  for (int i = 0; i < count; ++i) v |= uint64_t{(bytes[(n + i) >> 3] >> ((n + i) & 7)) & 1u} << i;
+  return v;
+}
+
 const FrameWords& keystream_words() {
   static const FrameWords words = [] {
     const std::vector<uint8_t>& bytes = scrambler_keystream_bytes();
@@ -41,6 +52,8 @@ void scramble(FrameWords& frame) {
   const FrameWords& key = keystream_words();
   for (int i = 0; i < kFrameWords; ++i) frame[i] ^= key[i];
 }
+
+uint64_t lane_marker_image(int lane) { return kMarkerImages[lane_marker_row(lane)]; }
 
 Overhead read_overhead(const FrameWords& plain) {
   Overhead oh;
@@ -84,6 +97,15 @@ void TxModel::write_overhead(FrameWords& frame, int fill) const {
   frame[0].set_byte(kMfasByte, mfas());
   frame[0].set_byte(kModeByte, announced_ == Mode::kRs ? 0xFF : 0x00);
   frame[0].set_byte(kCountByte, static_cast<uint8_t>(kPayloadWords - fill));
+
+  // Lane markers and MFAS copies, scrambled with the rest
+  for (int row = 1; row < kFrameRows; ++row) {
+    const int first = row * kRowBytes;
+    const uint64_t marker = kMarkerImages[row] ^ keystream_bits(row * kRowBits, kFasBits);
+    for (int b = 0; b < 6; ++b)
+      frame[(first + b) / kWordBytes].set_byte((first + b) % kWordBytes, static_cast<uint8_t>(marker >> (8 * b)));
+    frame[(first + kMfasByte) / kWordBytes].set_byte((first + kMfasByte) % kWordBytes, mfas());
+  }
 }
 
 void TxModel::encode_staircase(FrameWords& frame) {
