@@ -569,9 +569,97 @@ class RxModel {
   void write_forced_mode(bool force, Mode mode);
   // RX_MODE.FORCE as written: 0 or 1 vote, 2 staircase, 3 RS
   void write_rx_mode_force(int value);
+  // The deskew unit lost its lock after the words pushed so far
+  void force_out_of_frame();
 
   // Inner window, for the harness
   const StaircaseWindow& window() const;
+
+ private:
+  struct Impl;
+  Impl* impl_;
+};
+
+// ---------------------------------------------------------------------------
+// Four-lane line side
+
+constexpr int kLineLanes = 4;
+constexpr int kLaneBits = kWordBits / kLineLanes;
+constexpr int kLaneFrameBits = kFrameWords * kLaneBits;
+constexpr int kMarkerBits = 48;
+
+// Frame row whose overhead logical lane `lane` carries, and the lane frame
+// position (lane word) where that overhead starts
+int lane_marker_row(int lane);
+int lane_marker_position(int lane);
+// Line image of the marker of logical lane `lane`, bit i of the value is the
+// marker's first line bit plus i (the FAS for lane 0)
+uint64_t lane_marker_image(int lane);
+
+struct DeskewConfig {
+  int marker_tolerance = 3;   // marker bit errors still good in frame
+  int oof_frames = 5;         // bad markers in a row to go out of frame
+  int lof_frames = 16;        // lane frame times out of frame to raise LOF
+  int skew_limit = 64;        // lane words between the earliest and the latest lane
+  int mfas_mismatch_frames = 5;
+};
+
+struct LaneState {
+  bool in_frame = false;
+  bool lof = true;
+  bool has_position = false;
+  int logical = -1;     // -1 until the lane has confirmed a marker
+  int position = 0;     // lane frame position of the next aligned lane word
+  int bit_offset = 0;   // stream bit offset of the aligned lane words in a lane word
+  int mfas = -1;        // last MFAS copy, -1 before the first
+};
+
+struct DeskewStatus {
+  bool locked = false;
+  LaneState lanes[kLineLanes];
+  // Conditions now
+  bool lane_oof = false;   // a lane out of frame
+  bool duplicate = false;  // all four lanes in frame, a logical lane twice or missing
+  bool mfas_disagree = false;  // the last comparison of the MFAS copies failed
+  bool skew_over = false;
+  int skew = 0;            // lane words between the earliest and the latest lane, 0 when idle
+  // Causes as DESKEW_STATUS keeps them, from the event until the next lock
+  bool cause_oof = false;
+  bool cause_slip = false;
+  bool cause_duplicate = false;
+  bool cause_mfas = false;
+  bool cause_skew = false;
+  // Causes of the last loss of lock
+  bool lost_oof = false;
+  bool lost_slip = false;
+  bool lost_duplicate = false;
+  bool lost_mfas = false;
+  bool lost_skew = false;
+  uint64_t losses = 0;
+  uint64_t slips = 0;
+  // Skew errors and five MFAS disagreements in a row, with or without lock
+  uint64_t skew_errors = 0;
+  uint64_t mfas_errors = 0;
+};
+
+// The deskew unit: a lane aligner on each physical lane, and reassembly of the
+// four logical lanes into frame-aligned words
+class DeskewModel {
+ public:
+  explicit DeskewModel(const DeskewConfig& config = {});
+  ~DeskewModel();
+  DeskewModel(const DeskewModel&) = delete;
+  DeskewModel& operator=(const DeskewModel&) = delete;
+
+  // Lane words of this cycle: bit p of `valid` for physical lane p, which is
+  // bits 128p to 128p + 127 of `data`
+  void push(uint64_t cycle, uint32_t valid, const Word& data);
+  // The frame-aligned word completed in the last push, in logical lane order
+  bool pop(Word& word);
+  // Lock was lost in the last push, so the receive aligner goes out of frame
+  bool lost() const;
+  DeskewStatus status() const;
+  const DeskewConfig& config() const;
 
  private:
   struct Impl;

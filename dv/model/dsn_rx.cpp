@@ -326,6 +326,17 @@ struct RxModel::Impl {
     while (!candidates.empty() && *candidates.begin() + kFrameBits + kFasBits < end) candidates.erase(candidates.begin());
   }
 
+  // The deskew unit lost its lock: the position goes, so the next frame found
+  // is a new one and flushes the window
+  void force_out_of_frame() {
+    if (in_frame) ++counters.oof_events;
+    in_frame = false;
+    have_position = false;
+    bad_fas = 0;
+    candidates.clear();
+    search_from = raw_count * kWordBits;
+  }
+
   // The confirming FAS starts the first aligned frame; the candidate one
   // frame earlier has passed and is not delivered.
   void adopt(uint64_t b) {
@@ -962,6 +973,8 @@ RxStatus RxModel::status() const {
 }
 
 const RxConfig& RxModel::config() const { return impl_->cfg; }
+
+void RxModel::force_out_of_frame() { impl_->force_out_of_frame(); }
 
 void RxModel::write_passes(int passes) { impl_->passes_reg = passes; }
 void RxModel::write_veto_passes(int passes) { impl_->veto_reg = passes; }

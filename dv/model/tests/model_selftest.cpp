@@ -1,4 +1,5 @@
 // Self-tests of the reference model
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -1564,6 +1565,187 @@ void test_link_line_stop() {
   }
 }
 
+// ---------------------------------------------------------------------------
+// Four-lane line side
+
+void test_lane_markers() {
+  TxModel tx;
+  bool images = true;
+  bool copies = true;
+  bool reserved = true;
+  for (int f = 0; f < 3; ++f) {
+    const FrameWords line = tx.build_frame(std::vector<Word>{}, Mode::kStaircase);
+    const FrameWords& plain = tx.last_unscrambled();
+    for (int lane = 0; lane < kLineLanes; ++lane) {
+      const int row = lane_marker_row(lane);
+      // The marker is the first 48 bits of the lane's word at its position
+      const Word& word = line[lane_marker_position(lane)];
+      uint64_t seen = 0;
+      for (int i = 0; i < kMarkerBits; ++i) seen |= uint64_t{word.bit(kLaneBits * lane + i)} << i;
+      images &= seen == lane_marker_image(lane);
+      const int first = row * kRowBytes;
+      if (row == 0) continue;
+      copies &= plain[(first + 6) / kWordBytes].byte((first + 6) % kWordBytes) == f;
+      for (int b = 7; b < kOhBytes; ++b) reserved &= plain[(first + b) / kWordBytes].byte((first + b) % kWordBytes) == 0;
+    }
+  }
+  check(images, "lane markers: line images at lane words 0, 191, 127 and 63 of lanes 0 to 3");
+  check(copies, "lane markers: rows 1 to 3 repeat the MFAS in byte 6");
+  check(reserved, "lane markers: bytes 7 to 15 of rows 1 to 3 are 00");
+  bool distinct = true;
+  for (int a = 0; a < kLineLanes; ++a)
+    for (int b = a + 1; b < kLineLanes; ++b) distinct &= lane_marker_image(a) != lane_marker_image(b);
+  check(distinct, "lane markers: four distinct line images");
+}
+
+// Transmit frames split into lanes with a skew in bits and an order of physical lanes
+struct LaneRun {
+  std::array<int, kLineLanes> order = {0, 1, 2, 3};
+  std::array<uint64_t, kLineLanes> skew = {0, 0, 0, 0};
+  int frames = 8;
+  // Called before each transmit word goes into the lanes, with its number
+  std::function<void(uint64_t, std::array<std::vector<uint8_t>, kLineLanes>&)> before;
+};
+
+struct LaneOutcome {
+  bool ever_locked = false;
+  uint64_t words = 0;
+  uint64_t wrong = 0;        // words out that are not the transmit word they follow
+  int64_t first_word = -1;   // transmit word number of the first word out
+  DeskewStatus status;
+};
+
+LaneOutcome run_lanes(const LaneRun& run) {
+  TxModel tx;
+  DeskewModel deskew;
+  std::vector<Word> sent;
+  std::array<std::vector<uint8_t>, kLineLanes> bits;
+  Xoshiro256 rng(named_seed("lanes"));
+  for (int p = 0; p < kLineLanes; ++p)
+    for (uint64_t i = 0; i < run.skew[p]; ++i) bits[p].push_back(rng.next() & 1);
+  std::array<size_t, kLineLanes> head = {0, 0, 0, 0};
+  LaneOutcome outcome;
+  uint64_t cycle = 0;
+  int64_t expect = -1;
+  for (int f = 0; f < run.frames; ++f) {
+    const FrameWords line = tx.build_frame(std::vector<Word>{}, Mode::kStaircase);
+    for (const Word& w : line) {
+      sent.push_back(w);
+      std::array<std::vector<uint8_t>, kLineLanes> quarter;
+      for (int p = 0; p < kLineLanes; ++p)
+        for (int i = 0; i < kLaneBits; ++i) quarter[p].push_back(w.bit(kLaneBits * run.order[p] + i));
+      if (run.before) run.before(sent.size() - 1, quarter);
+      for (int p = 0; p < kLineLanes; ++p) bits[p].insert(bits[p].end(), quarter[p].begin(), quarter[p].end());
+      Word in;
+      uint32_t valid = 0;
+      for (int p = 0; p < kLineLanes; ++p) {
+        if (bits[p].size() - head[p] < static_cast<size_t>(kLaneBits)) continue;
+        valid |= 1u << p;
+        for (int i = 0; i < kLaneBits; ++i) in.set_bit(kLaneBits * p + i, bits[p][head[p] + i]);
+        head[p] += kLaneBits;
+      }
+      deskew.push(cycle++, valid, in);
+      outcome.ever_locked |= deskew.status().locked;
+      Word out;
+      while (deskew.pop(out)) {
+        // Find the transmit word once, then follow on
+        if (expect < 0 || expect >= static_cast<int64_t>(sent.size()) || sent[expect] != out) {
+          int64_t found = -1;
+          for (int64_t k = static_cast<int64_t>(sent.size()) - 1; k >= 0 && found < 0; --k)
+            if (sent[k] == out) found = k;
+          if (found < 0 || expect >= 0) ++outcome.wrong;
+          expect = found;
+          if (outcome.first_word < 0) outcome.first_word = found;
+        }
+        ++outcome.words;
+        if (expect >= 0) ++expect;
+      }
+    }
+  }
+  outcome.status = deskew.status();
+  return outcome;
+}
+
+std::string lane_text(const LaneOutcome& o) {
+  const DeskewStatus& s = o.status;
+  std::string text = " (locked " + std::to_string(s.locked) + ", words " + std::to_string(o.words) + ", wrong " +
+                     std::to_string(o.wrong) + ", first " + std::to_string(o.first_word) + ", skew " +
+                     std::to_string(s.skew) + ", lanes";
+  for (const LaneState& lane : s.lanes)
+    text += " " + std::to_string(lane.logical) + (lane.in_frame ? "" : "*");
+  return text + ")";
+}
+
+void test_deskew() {
+  Xoshiro256 rng(named_seed("deskew"));
+  bool ok = true;
+  std::string first_bad;
+  for (int trial = 0; trial < 6; ++trial) {
+    LaneRun run;
+    for (int p = kLineLanes - 1; p > 0; --p) std::swap(run.order[p], run.order[rng.below(p + 1)]);
+    for (uint64_t& s : run.skew) s = rng.below(64 * kLaneBits + 1);
+    run.skew[rng.below(kLineLanes)] = 0;
+    const LaneOutcome o = run_lanes(run);
+    // The first word out is the one after the last MFAS copy of the frame that agreed
+    const bool good = o.status.locked && o.wrong == 0 && o.words > 3 * kFrameWords &&
+                      o.first_word % kFrameWords == lane_marker_position(1) + 1;
+    if (!good && first_bad.empty()) first_bad = lane_text(o);
+    ok &= good;
+  }
+  check(ok, "deskew: locks at random skews within the limit and orders, words in order" + first_bad);
+
+  LaneRun limit;
+  limit.skew = {0, 64 * kLaneBits, 5, 64 * kLaneBits};
+  LaneOutcome o = run_lanes(limit);
+  check(o.status.locked && o.wrong == 0 && o.status.skew == 64, "deskew: locks at a skew of exactly the limit" + lane_text(o));
+  limit.skew = {0, 65 * kLaneBits, 5, 3};
+  o = run_lanes(limit);
+  check(!o.ever_locked && o.status.skew_errors > 0, "deskew: no lock one lane word past the limit" + lane_text(o));
+
+  LaneRun lag;
+  lag.skew = {0, 0, 255 * kLaneBits, 0};
+  o = run_lanes(lag);
+  check(!o.ever_locked && o.status.mfas_errors > 0, "deskew: no lock with a lane 255 lane words behind" + lane_text(o));
+  lag.skew = {0, 0, 200 * kLaneBits, 0};
+  lag.frames = 10;
+  o = run_lanes(lag);
+  check(!o.ever_locked && o.status.mfas_errors > 0, "deskew: no lock with a lane 200 lane words behind" + lane_text(o));
+
+  LaneRun twice;
+  twice.order = {0, 1, 2, 2};
+  o = run_lanes(twice);
+  check(!o.ever_locked && o.status.duplicate, "deskew: no lock with two physical lanes on one logical lane" + lane_text(o));
+
+  for (int bits : {1, -1, 128}) {
+    LaneRun slip;
+    slip.skew = {7, 300, 0, 1000};
+    slip.frames = 16;
+    const uint64_t at = 6 * kFrameWords + 40;
+    slip.before = [&](uint64_t word, std::array<std::vector<uint8_t>, kLineLanes>& quarter) {
+      if (word != at) return;
+      if (bits < 0)
+        quarter[2].erase(quarter[2].begin());
+      else
+        quarter[2].insert(quarter[2].begin(), static_cast<size_t>(bits), 1);
+    };
+    o = run_lanes(slip);
+    check(o.status.losses >= 1 && o.status.lost_oof && o.status.locked,
+          "deskew: a slip of " + std::to_string(bits) + " bits on one lane loses the lock and locks again" +
+              lane_text(o));
+  }
+
+  LaneRun noise;
+  noise.frames = 10;
+  Xoshiro256 noise_rng(named_seed("noise lane"));
+  noise.before = [&](uint64_t word, std::array<std::vector<uint8_t>, kLineLanes>& quarter) {
+    if (word < 5 * kFrameWords) return;
+    for (auto& bit : quarter[1]) bit = noise_rng.next() & 1;
+  };
+  o = run_lanes(noise);
+  check(o.status.losses == 1 && o.status.lost_oof && !o.status.locked && !o.status.lanes[1].in_frame,
+        "deskew: a lane replaced by noise loses the lock" + lane_text(o));
+}
+
 int main() {
   test_fields();
   test_bch_encode(BchCodec::production(), "t=3");
@@ -1592,6 +1774,8 @@ int main() {
   test_link_line_stop();
   test_link_freeze_then_stop();
   test_link_modes();
+  test_lane_markers();
+  test_deskew();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }
