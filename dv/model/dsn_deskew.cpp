@@ -1,5 +1,4 @@
 // Four-lane line side: lane markers, lane aligners and reassembly
-#include <set>
 #include <utility>
 
 #include "dsn_model.h"
@@ -45,7 +44,9 @@ struct DeskewModel::Impl {
     uint64_t scan_next = 0;  // next stream bit into the window
     uint64_t window = 0;     // the last 48 bits, the oldest in bit 0
     int window_bits = 0;
-    std::set<std::pair<uint64_t, int>> candidates;
+    bool has_candidate = false;
+    uint64_t candidate = 0;  // stream bit of the candidate's first bit
+    int candidate_lane = 0;
 
     // Alignment
     LaneState state;
@@ -96,7 +97,9 @@ struct DeskewModel::Impl {
 
   // Lane aligner ---------------------------------------------------------------
 
-  // The search looks only at bits that arrive after it starts
+  // The search looks only at bits that arrive after it starts. It follows one
+  // candidate, the earliest match, until the same image one lane frame on
+  // confirms it or fails, and then goes on from the lane word of that check.
   void search(Lane& lane) {
     const uint64_t end = lane.raw_count * kLaneBits;
     for (uint64_t n = lane.scan_next; n < end; ++n) {
@@ -104,32 +107,39 @@ struct DeskewModel::Impl {
       lane.scan_next = n + 1;
       if (lane.window_bits < kMarkerBits && ++lane.window_bits < kMarkerBits) continue;
       const uint64_t at = n + 1 - kMarkerBits;
-      for (int q = 0; q < kLineLanes; ++q) {
-        if (lane.window != images[q]) continue;
-        const bool confirmed = at >= static_cast<uint64_t>(kLaneFrameBits) &&
-                               lane.candidates.count({at - kLaneFrameBits, q});
-        lane.candidates.insert({at, q});
-        if (confirmed) {
-          adopt(lane, at, q);
+      if (lane.has_candidate) {
+        if (at != lane.candidate + kLaneFrameBits) continue;
+        lane.has_candidate = false;
+        if (lane.window == images[lane.candidate_lane]) {
+          adopt(lane, at, lane.candidate_lane);
           return;
         }
+        lane.scan_next = at / kLaneBits * kLaneBits;
+        lane.window = 0;
+        lane.window_bits = 0;
+        n = lane.scan_next - 1;
+        continue;
+      }
+      for (int q = 0; q < kLineLanes; ++q) {
+        if (lane.window != images[q]) continue;
+        lane.has_candidate = true;
+        lane.candidate = at;
+        lane.candidate_lane = q;
+        break;
       }
     }
-    while (!lane.candidates.empty() &&
-           lane.candidates.begin()->first + kLaneFrameBits + kMarkerBits < end)
-      lane.candidates.erase(lane.candidates.begin());
   }
 
   static void restart_search(Lane& lane) {
     lane.scan_next = lane.raw_count * kLaneBits;
     lane.window = 0;
     lane.window_bits = 0;
-    lane.candidates.clear();
+    lane.has_candidate = false;
   }
 
   // The confirming marker starts the lane's first aligned lane word
   void adopt(Lane& lane, uint64_t at, int logical) {
-    lane.candidates.clear();
+    lane.has_candidate = false;
     LaneState& s = lane.state;
     const int position = lane_marker_position(logical);
     const uint64_t expected =
