@@ -112,13 +112,25 @@ void Bench::tick() {
   top_->tx_line_ready_i = ready;
 
   Word rx_data;
-  bool rx_line_valid = feed_rx_line && !line_stopped && line.drive(t, rx_data);
+  uint32_t lane_valid = 0;
+  bool rx_line_valid = false;
+  if (line.four_lanes()) {
+    // A lane without its valid carries noise, which must be ignored
+    for (int limb = 0; limb < 8; ++limb) rx_data.w[limb] = (t + limb) * 0xD1B54A32D192ED03ull;
+    if (feed_rx_line && !line_stopped) lane_valid = line.drive_lanes(t, rx_data);
+    rx_line_valid = lane_valid != 0;
+  } else {
+    rx_line_valid = feed_rx_line && !line_stopped && line.drive(t, rx_data);
+    lane_valid = rx_line_valid;
+    if (spare_valid_noise) lane_valid |= static_cast<uint32_t>((t * 0x9E3779B97F4A7C15ull) >> 60) & 0xE;
+  }
   if (internal_loopback) {
     // The line inputs must be ignored, so they carry noise
     rx_line_valid = (t & 3) != 0;
+    lane_valid = line.four_lanes() ? static_cast<uint32_t>(t * 7 >> 2) & 0xF : rx_line_valid;
     rx_data.w[t & 7] ^= t * 0x9E3779B97F4A7C15ull;
   }
-  top_->rx_line_valid_i = rx_line_valid;
+  top_->rx_line_valid_i = lane_valid;
   if (rx_line_valid) put_word(top_->rx_line_data_i, rx_data);
 
   top_->psel_i = psel_;
@@ -147,8 +159,28 @@ void Bench::tick() {
     client.taken();
   }
 
+  Word deskewed;
+  bool have_deskewed = false;
+  bool deskew_lost = false;
+  if (deskew && feed_model) {
+    // Loopback feeds the four lanes from the transmit word, with no skew
+    if (internal_loopback)
+      deskew->push(t, tx_taken ? 0xF : 0, tx_word);
+    else
+      deskew->push(t, lane_valid, rx_data);
+    deskew_lost = deskew->lost();
+    have_deskewed = deskew->pop(deskewed);
+  }
   if (model) {
-    if (internal_loopback && tx_taken && feed_model) {
+    if (deskew && feed_model) {
+      if (deskew_lost) model->force_out_of_frame();
+      if (have_deskewed) {
+        model->push(t, deskewed);
+        ++rx_words_in;
+      } else {
+        model->advance(t);
+      }
+    } else if (internal_loopback && tx_taken && feed_model) {
       model->push(t, tx_word);
       ++rx_words_in;
     } else if (!internal_loopback && rx_line_valid && feed_model) {
@@ -314,11 +346,13 @@ dsn::RxConfig Bench::rx_config() const {
   config.d_rx = d_rx;
   config.force_mode = rx_force >= 2;
   config.forced_mode = rx_force == 3 ? Mode::kRs : Mode::kStaircase;
+  if (line.four_lanes()) config.d_rx += deskew_delay;
   return config;
 }
 
 void Bench::start_rx_model(const dsn::RxConfig& config) {
   model = std::make_unique<dsn::RxModel>(config);
+  if (line.four_lanes()) deskew = std::make_unique<dsn::DeskewModel>();
   const uint64_t l = config.latency < 1024 ? 1024 : config.latency;
   rule.set_delay(l + config.d_rx);
 }
@@ -326,6 +360,7 @@ void Bench::start_rx_model(const dsn::RxConfig& config) {
 void Bench::stop_rx_model() {
   if (model) rx.finish();
   model.reset();
+  deskew.reset();
 }
 
 void Bench::drain() {

@@ -71,6 +71,10 @@ class Bench {
   RxScoreboard rx;
   ClientRule rule;
   std::unique_ptr<dsn::RxModel> model;
+  // Four-lane mode: the deskew model takes the lanes and feeds the receive model.
+  // start_rx_model makes a new one when the line runs four lanes.
+  std::unique_ptr<dsn::DeskewModel> deskew;
+  uint32_t deskew_delay = 0;  // cycles the deskew unit adds to the receive latency
   // Counters of receive models replaced after a receive reset, which the counters survive
   dsn::Counters counters_before;
   bool feed_rx_line = true;   // drive rx_line from the line path
@@ -78,6 +82,7 @@ class Bench {
   bool feed_model = true;     // receive datapath out of reset
   bool internal_loopback = false;  // CTRL.LOOPBACK: the model takes transmit words
   bool check_latency_rule = true;
+  bool spare_valid_noise = false;  // one-lane mode: random values on rx_line_valid_i[3:1]
   size_t line_queue_limit = 8;
   std::function<void()> each_cycle;  // extra checks, after the outputs are sampled
 
