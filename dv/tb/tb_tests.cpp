@@ -452,6 +452,10 @@ void test_regs_reset(Result& r, const RunOptions& o) {
       {"OVERRUNS", DSN_REG_OVERRUNS, 0},
       {"EARLY_DEP", DSN_REG_EARLY_DEP, 0},
       {"OOF_EVENTS", DSN_REG_OOF_EVENTS, 0},
+      {"LANE_MODE", DSN_REG_LANE_MODE, DSN_LANE_MODE_RESET | (7u << DSN_LANE_MODE_DELAY_SHIFT)},
+      {"DESKEW_STATUS", DSN_REG_DESKEW_STATUS, 0},
+      {"LANE_MAP", DSN_REG_LANE_MAP, 0},
+      {"DESKEW_SKEW", DSN_REG_DESKEW_SKEW, 0},
   };
   for (const auto& v : values) {
     const uint32_t seen = b.read(v.address);
@@ -501,6 +505,7 @@ void test_regs_read_write(Result& r, const RunOptions& o) {
       {"ERRINS", DSN_REG_ERRINS, errins_mask, 0},
       {"IRQ_ENABLE", DSN_REG_IRQ_ENABLE, DSN_IRQ_ALL_MASK, 0},
       {"CTRL", DSN_REG_CTRL, 0x7, 0},
+      {"LANE_MODE", DSN_REG_LANE_MODE, DSN_LANE_MODE_WRITE_MASK, DSN_LANE_MODE_ACTIVE_MASK | DSN_LANE_MODE_DELAY_MASK},
   };
   const uint32_t patterns[] = {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u, 0x5A5A5A5Au, 0x12345678u};
   for (const auto& f : fields) {
@@ -569,10 +574,11 @@ void test_regs_pslverr(Result& r, const RunOptions& o) {
   b.power_on();
   const uint32_t map[] = {DSN_REG_CTRL,        DSN_REG_TX_MODE,   DSN_REG_RX_MODE,    DSN_REG_DEC_CFG,     DSN_REG_LATENCY,
                           DSN_REG_SD_THRESHOLD, DSN_REG_SD_FRAMES, DSN_REG_ERRINS,    DSN_REG_IRQ_ENABLE,
-                          DSN_REG_ID,          DSN_REG_BUILD,    DSN_REG_OOF_EVENTS,  DSN_REG_OVERRUNS};
+                          DSN_REG_ID,          DSN_REG_BUILD,    DSN_REG_OOF_EVENTS,  DSN_REG_OVERRUNS,
+                          DSN_REG_LANE_MODE,   DSN_REG_DESKEW_STATUS, DSN_REG_LANE_MAP, DSN_REG_DESKEW_SKEW};
   std::vector<uint32_t> before;
   for (uint32_t a : map) before.push_back(b.read(a));
-  const uint32_t outside[] = {0x034, 0x038, 0x03C, 0x06C, 0x070, 0x100, 0x400, 0x800, 0xFFC};
+  const uint32_t outside[] = {0x070, 0x074, 0x100, 0x400, 0x800, 0xFFC};
   for (uint32_t a : outside) {
     bool error = false;
     b.read(a, &error);
@@ -1218,7 +1224,8 @@ const std::vector<TestCase>& base_test_cases() {
 const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = [] {
     std::vector<TestCase> all;
-    for (const auto* list : {&base_test_cases(), &rx_test_cases(), &cover_test_cases(), &fault_test_cases()}) {
+    for (const auto* list : {&base_test_cases(), &rx_test_cases(), &cover_test_cases(), &fault_test_cases(),
+                             &lane_test_cases()}) {
       all.insert(all.end(), list->begin(), list->end());
     }
     return all;
