@@ -27,5 +27,6 @@ const std::vector<TestCase>& test_cases();
 const std::vector<TestCase>& rx_test_cases();
 const std::vector<TestCase>& cover_test_cases();
 const std::vector<TestCase>& fault_test_cases();
+const std::vector<TestCase>& lane_test_cases();
 
 }  // namespace tb
