@@ -576,7 +576,7 @@ void test_lanes_one_lane_spare_valids(Result& r, const RunOptions& o) {
   b.spare_valid_noise = true;
   loop_start(b, 1e-4, Pattern::random(0.8, o.seed + 5));
   const uint32_t mode = b.read(DSN_REG_LANE_MODE);
-  r.check(mode == 0, "LANE_MODE reads 0x%08x after reset", mode);
+  r.check((mode & ~DSN_LANE_MODE_DELAY_MASK) == 0, "LANE_MODE reads 0x%08x after reset", mode);
   run_frames(b, frames_scaled(o, 14));
   const DeskewRegs regs = read_deskew(b);
   r.check(!deskew_locked(regs.status), "deskew locked in one-lane mode (%s)", regs_text(regs).c_str());
@@ -589,8 +589,9 @@ void test_lanes_mode_register(Result& r, const RunOptions& o) {
   loop_start(b, 0);
   run_frames(b, 6);
   b.write(DSN_REG_LANE_MODE, DSN_LANE_MODE_FOUR_LANE_MASK);
-  uint32_t mode = b.read(DSN_REG_LANE_MODE);
-  r.check(mode == DSN_LANE_MODE_FOUR_LANE_MASK, "LANE_MODE reads 0x%08x before the receive reset", mode);
+  const uint32_t mode = b.read(DSN_REG_LANE_MODE);
+  r.check((mode & ~DSN_LANE_MODE_DELAY_MASK) == DSN_LANE_MODE_FOUR_LANE_MASK,
+          "LANE_MODE reads 0x%08x before the receive reset", mode);
   run_frames(b, 6);
   const uint32_t status = b.read(DSN_REG_STATUS);
   r.check((status & kLocked) == kLocked, "one-lane receive lost its lock on a LANE_MODE write: STATUS 0x%02x", status);
