@@ -104,9 +104,10 @@ module dsn_rx_deskew
   );
 
 `ifndef SYNTHESIS
-  // The lane mode is fixed while the unit is out of reset
+  // The lane mode is fixed while the unit is out of reset. It may change with the edge
+  // that ends the reset, so the check starts a cycle later.
   a_mode_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) $stable(enable_i));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> $stable(enable_i));
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !enable_i |-> !word_valid_o && !force_oof_o);
