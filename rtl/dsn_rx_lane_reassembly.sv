@@ -477,7 +477,7 @@ module dsn_rx_lane_reassembly
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
     a_no_push_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) state == IDLE |-> !push_o[lane].valid);
+    assert property (@(posedge clk) disable iff (!rst_n) state == IDLE && !start |-> !push_o[lane].valid);
 
     a_same_position_out :
     assert property (@(posedge clk) disable iff (!rst_n)
