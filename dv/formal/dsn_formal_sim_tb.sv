@@ -75,6 +75,91 @@ module dsn_formal_sim_tb;
       .pop_i       (fifo_pop)
   );
 
+  // Lane FIFOs and reassembly. The four lanes carry one line, each late by its own number
+  // of cycles, with rare slips, lanes out of frame and corrupted MFAS copies.
+  localparam int unsigned LINE_HISTORY = 8;
+  localparam int unsigned LANE_FRAME = 5;
+
+  logic [3:0]                  lane_valid;
+  logic [3:0]                  lane_in_frame;
+  logic [3:0]                  lane_slip;
+  logic [3:0][1:0]             lane_logical;
+  logic [3:0][2:0]             lane_jump;
+  logic [3:0]                  lane_high;
+  logic [LINE_HISTORY-1:0]     line_valid;
+  logic [LINE_HISTORY-1:0][2:0] line_position;
+  logic [LINE_HISTORY-1:0][3:0] line_frame;
+  int unsigned                 lane_delay       [4];
+  int unsigned                 lane_out_left    [4];
+  int unsigned                 lane_bad_left    [4];
+  int unsigned                 deskew_words;
+  int unsigned                 deskew_drops;
+
+  dsn_rx_lane_reassembly_props u_reassembly (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid_i   (lane_valid),
+      .in_frame_i(lane_in_frame),
+      .slip_i    (lane_slip),
+      .logical_i (lane_logical),
+      .jump_i    (lane_jump),
+      .high_i    (lane_high)
+  );
+
+  task automatic drive_lanes();
+    logic [3:0] order;
+    if (!rst_n) begin
+      // A new lane order and new delays for every run
+      order = 4'b0000;
+      for (int lane = 0; lane < 4; lane++) begin
+        int unsigned pick;
+        do begin
+          pick = $urandom_range(3);
+        end while (order[pick]);
+        order[pick] = 1'b1;
+        lane_logical[lane] = 2'(pick);
+        lane_delay[lane] = $urandom_range(2);
+        lane_out_left[lane] = 0;
+        lane_bad_left[lane] = 0;
+      end
+      line_valid = '0;
+      line_position = '0;
+      line_frame = '0;
+    end
+    line_valid = {line_valid[LINE_HISTORY-2:0], $urandom_range(4) != 0};
+    line_position = {line_position[LINE_HISTORY-2:0], line_position[0]};
+    line_frame = {line_frame[LINE_HISTORY-2:0], line_frame[0]};
+    if (line_valid[0]) begin
+      line_position[0] = (32'(line_position[1]) == LANE_FRAME - 1) ? '0 : line_position[1] + 1'b1;
+      line_frame[0] = (line_position[0] == '0) ? line_frame[1] + 1'b1 : line_frame[1];
+    end
+    for (int lane = 0; lane < 4; lane++) begin
+      lane_slip[lane] = 1'b0;
+      if ($urandom_range(3999) == 0) begin
+        lane_delay[lane] = $urandom_range(2);
+        lane_slip[lane] = 1'b1;
+      end
+      if ($urandom_range(4999) == 0) begin
+        lane_out_left[lane] = $urandom_range(20, 1);
+      end
+      if ($urandom_range(2999) == 0) begin
+        lane_bad_left[lane] = $urandom_range(60, 1);
+      end
+      lane_in_frame[lane] = lane_out_left[lane] == 0;
+      if (lane_out_left[lane] != 0) begin
+        lane_out_left[lane]--;
+      end
+      lane_valid[lane] = line_valid[lane_delay[lane]];
+      lane_jump[lane] = line_position[lane_delay[lane]];
+      lane_high[lane] = line_frame[lane_delay[lane]][0] ^ (lane_bad_left[lane] != 0);
+      if (lane_bad_left[lane] != 0) begin
+        lane_bad_left[lane]--;
+      end
+    end
+    deskew_words += 32'(u_reassembly.word_valid);
+    deskew_drops += 32'(u_reassembly.status.lost);
+  endtask
+
   // Store update queue, window flip queue and departure timing
   localparam int unsigned DEPARTURE_W = 7;
 
@@ -684,6 +769,14 @@ module dsn_formal_sim_tb;
     fifo_push_valid = 1'b0;
     fifo_push_data = '0;
     fifo_pop = 1'b0;
+    lane_valid = '0;
+    lane_in_frame = '0;
+    lane_slip = '0;
+    lane_logical = '0;
+    lane_jump = '0;
+    lane_high = '0;
+    deskew_words = 0;
+    deskew_drops = 0;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -757,6 +850,7 @@ module dsn_formal_sim_tb;
       end
       flip_sc   = !flip_mixed || $urandom_range(1) == 0;
       flip_free = $urandom_range(2) != 0;
+      drive_lanes();
       departures += 32'(u_departure.due);
       if (!rst_n) begin
         departure_latency = DEPARTURE_W'($urandom_range(127, 64));
@@ -775,10 +869,11 @@ module dsn_formal_sim_tb;
     $display("syndrome store: %0d nonzero settled checks", store_checks);
     $display("decode sequencer: %0d issued groups", issues);
     $display("router: %0d settled checks with a nonzero sum", route_checks);
+    $display("lane reassembly: %0d words out, %0d drops of lock", deskew_words, deskew_drops);
     if (formal_injected == 0 || full_injected == 0 || formal_corrected == formal_injected
         || fifo_pops == 0 || update_pops == 0 || flip_drains == 0 || departures == 0
         || store_checks == 0 || issues == 0
-        || route_checks == 0) begin
+        || route_checks == 0 || deskew_words == 0 || deskew_drops == 0) begin
       $error("formal wrappers: stimulus did not reach corrected responses");
     end
     $finish;

@@ -10,6 +10,7 @@ FORMAL_VERILATOR ?= $(or $(VERILATOR),verilator)
 # Proofs run by the formal target, each as UNIT.TASK of dv/formal/dsn_UNIT.sby. They
 # start in this order, the longest first, so that no long proof is left to run alone.
 FORMAL_PROOFS := \
+	rx_lane_reassembly.small \
 	window_departure.first_arrival \
 	store_queue.target_first \
 	window_departure.latency_127 \
@@ -26,7 +27,10 @@ FORMAL_PROOFS := \
 	reset_sync.stages_3 \
 	sched_issue.row_formal \
 	sched_issue.row_full \
-	sched_issue.row_cover
+	sched_issue.row_cover \
+	rx_lane_fifo.small \
+	rx_lane_fifo.small_cover \
+	rx_lane_reassembly.small_cover
 
 # Proofs left out of the formal target: the production-size decoder, the store queue at a
 # smaller depth and with other targets, the unbounded store proofs, the departure proof left
@@ -52,8 +56,11 @@ FORMAL_SIM_RTL := \
 	rtl/dsn_reset_sync.sv \
 	rtl/macros/fakeram7_256x256.sv \
 	rtl/macros/fakeram7_256x32.sv \
+	rtl/macros/fakeram7_64x256.sv \
 	rtl/dsn_ram_sp.sv \
 	rtl/dsn_tx_client_fifo.sv \
+	rtl/dsn_rx_lane_fifo.sv \
+	rtl/dsn_rx_lane_reassembly.sv \
 	rtl/dsn_sched_pkg.sv \
 	rtl/dsn_sched_issue.sv \
 	rtl/dsn_sched_route.sv \
@@ -70,6 +77,7 @@ FORMAL_SIM_RTL := \
 	$(FORMAL_DIR)/dsn_window_rmw_props.sv \
 	$(FORMAL_DIR)/dsn_window_departure_props.sv \
 	$(FORMAL_DIR)/dsn_tx_client_fifo_props.sv \
+	$(FORMAL_DIR)/dsn_rx_lane_reassembly_props.sv \
 	$(FORMAL_DIR)/dsn_reset_sync_props.sv \
 	$(FORMAL_DIR)/dsn_sched_issue_props.sv \
 	$(FORMAL_DIR)/dsn_sched_route_props.sv \
