@@ -911,6 +911,22 @@ with a peak of 6.3 GB:
      - 0
      - 0
      - proved
+   * - ``dsn_rx_deskew``
+     - routed, GDS
+     - 91,014
+     - +565 / +797
+     - +33 / +4
+     - 0
+     - 0
+     - proved
+
+The deskew unit holds its four lane aligners, the four lane FIFOs with one
+fakeram7_64x256 each, and the reassembly. It was laid out with
+``PNR_CORES=2`` at the usual 40% utilization, in a die of 208 µm on a side,
+in 868 s of stage time with a peak of 1.4 GB, on the shared machine at a
+load of about 25. Its synthesis gives 74,605 cells, 15,853 registers and a
+worst slack of +553 ps (``make synth-unit-dsn_rx_deskew``), and its routed
+netlist is proved equal to the RTL by ``make equiv PNR_UNIT=dsn_rx_deskew``.
 
 Cells after layout count standard cells with tap cells and without fill.
 The arrival unit has 17,595 port bits, and at the usual 40% utilization its
