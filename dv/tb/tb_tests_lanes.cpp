@@ -205,7 +205,9 @@ void lanes_traffic(Result& r, const RunOptions& o, const LaneSetup& s, uint64_t 
   // multiframe lock
   if (!wait_deskew_lock(b, 8 * kFrame)) return;
   r.check(b.deskew->status().locked, "%s: the design locked, the model did not", what);
-  run_frames(b, 4);
+  // The receive aligner confirms the FAS of the second frame after the deskew lock
+  // and locks the multiframe on the third
+  run_frames(b, 6);
   check_deskew_regs(r, b, what, skew_slack);
   const uint32_t status = b.read(DSN_REG_STATUS);
   r.check((status & kLocked) == kLocked, "%s: STATUS 0x%02x, in frame and multiframe lock expected", what, status);
