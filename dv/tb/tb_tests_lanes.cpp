@@ -195,8 +195,10 @@ void finish_lanes(Result& r, Bench& b, bool require_clean) {
 // ---------------------------------------------------------------------------
 // Lock and traffic
 
+// Runs shorter than about 24 frames end before a decoded block freezes clean, so their
+// words are all flagged unprotected and only the long runs require clean words
 void lanes_traffic(Result& r, const RunOptions& o, const LaneSetup& s, uint64_t frames, const char* what,
-                   int skew_slack = 0) {
+                   int skew_slack = 0, bool require_clean = false) {
   Bench b(r, o, (frames + 60) * kFrame * 4);
   lanes_start(b, s);
   Unflagged u;
@@ -213,7 +215,7 @@ void lanes_traffic(Result& r, const RunOptions& o, const LaneSetup& s, uint64_t 
   r.check((status & kLocked) == kLocked, "%s: STATUS 0x%02x, in frame and multiframe lock expected", what, status);
   run_frames(b, frames);
   check_deskew_regs(r, b, what, skew_slack);
-  finish_lanes(r, b, true);
+  finish_lanes(r, b, require_clean);
   check_unflagged(r, u);
   r.check(b.rx.matched() > (frames - 8) * dsn::kPayloadWords, "%s: only %llu client words compared", what,
           static_cast<unsigned long long>(b.rx.matched()));
@@ -368,7 +370,7 @@ void test_lanes_post_fec(Result& r, const RunOptions& o) {
   s.order = {3, 0, 2, 1};
   s.skew = {1500, 0, 64 * kLaneWordBits, 23 * kLaneWordBits + 99};
   s.ber = 4.5e-3;
-  lanes_traffic(r, o, s, frames_scaled(o, 48), "4.5e-3");
+  lanes_traffic(r, o, s, frames_scaled(o, 48), "4.5e-3", 0, true);
 }
 
 // ---------------------------------------------------------------------------
