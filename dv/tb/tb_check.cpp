@@ -454,6 +454,13 @@ void LinePath::complete_words() {
 
 uint32_t LinePath::drive_lanes(uint64_t cycle, Word& word) {
   uint32_t valid = 0;
+  // The lanes start together once every lane holds a word, so that a lane with a
+  // skew does not send its first words while the others still wait for data
+  if (!lanes_started_) {
+    for (const Lane& lane : lanes_)
+      if (lane.bits.size() - lane.head < 128) return 0;
+    lanes_started_ = true;
+  }
   Word errors;
   if (ber_ > 0) channel_.bsc(errors, ber_);
   for (int p = 0; p < 4; ++p) {

@@ -254,6 +254,7 @@ class LinePath {
   void complete_words();
 
   bool four_lanes_ = false;
+  bool lanes_started_ = false;
   std::array<int, 4> order_ = {0, 1, 2, 3};
   std::array<Lane, 4> lanes_;
 

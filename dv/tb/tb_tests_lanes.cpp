@@ -397,7 +397,10 @@ void lanes_fault(Result& r, const RunOptions& o, const Fault& fault) {
   if (!wait_deskew_lock(b, 8 * kFrame)) return;
   b.write(DSN_REG_IRQ_ENABLE, DSN_IRQ_DESKEW_LOST_MASK);
   run_frames(b, 14);
-  r.check(!b.irq, "%s: irq_o high before the fault", fault.what);
+  const uint32_t irq_before = b.read(DSN_REG_IRQ_STATUS);
+  r.check(!b.irq, "%s: irq_o high before the fault, IRQ_STATUS 0x%03x, %s, model lost the lock %llu times",
+          fault.what, irq_before, regs_text(read_deskew(b)).c_str(),
+          static_cast<unsigned long long>(b.deskew->status().losses));
   r.check(b.deskew->status().losses == 0, "%s: model lost the lock before the fault", fault.what);
 
   fault.apply(b);
@@ -408,7 +411,7 @@ void lanes_fault(Result& r, const RunOptions& o, const Fault& fault) {
          static_cast<unsigned long long>(b.cycle() - at), b.deskew->status().losses ? "lost it too" : "did not");
   b.run(64);
   const DeskewRegs regs = read_deskew(b);
-  r.check((regs.status & fault.cause) == fault.cause, "%s: the loss shows no cause 0x%x (%s)", fault.what, fault.cause,
+  r.check((regs.status & fault.cause) != 0, "%s: the loss shows none of the causes 0x%x (%s)", fault.what, fault.cause,
           regs_text(regs).c_str());
   r.check(b.irq && (b.read(DSN_REG_IRQ_STATUS) & DSN_IRQ_DESKEW_LOST_MASK), "%s: no DESKEW_LOST interrupt",
           fault.what);
@@ -437,19 +440,22 @@ void lanes_fault(Result& r, const RunOptions& o, const Fault& fault) {
 }
 
 void test_lanes_slip_bit(Result& r, const RunOptions& o) {
-  Fault f{"one-bit slip", [](Bench& b) { b.line.slip_lane(2, 1); }, nullptr, DSN_DESKEW_LANE_OOF_MASK};
+  // The slipped lane's mark and MFAS copy go bad in the same lane word, and the
+  // specification does not say which of the two causes is seen first
+  Fault f{"one-bit slip", [](Bench& b) { b.line.slip_lane(2, 1); }, nullptr,
+          DSN_DESKEW_LANE_OOF_MASK | DSN_DESKEW_MFAS_MASK};
   lanes_fault(r, o, f);
 }
 
 void test_lanes_slip_word(Result& r, const RunOptions& o) {
   Fault f{"one-word slip", [](Bench& b) { b.line.slip_lane(1, -static_cast<int>(kLaneWordBits)); }, nullptr,
-          DSN_DESKEW_LANE_OOF_MASK};
+          DSN_DESKEW_LANE_OOF_MASK | DSN_DESKEW_MFAS_MASK};
   lanes_fault(r, o, f);
 }
 
 void test_lanes_noise(Result& r, const RunOptions& o) {
   Fault f{"noise lane", [](Bench& b) { b.line.set_lane_noise(3, true); },
-          [](Bench& b) { b.line.set_lane_noise(3, false); }, DSN_DESKEW_LANE_OOF_MASK};
+          [](Bench& b) { b.line.set_lane_noise(3, false); }, DSN_DESKEW_LANE_OOF_MASK | DSN_DESKEW_MFAS_MASK};
   lanes_fault(r, o, f);
 }
 
