@@ -273,7 +273,7 @@ void test_lanes_skew_past_limit(Result& r, const RunOptions& o) {
   r.check(!deskew_locked(regs.status), "skew of 65 lane words: deskew locked (%s)", regs_text(regs).c_str());
   r.check((regs.status & DSN_DESKEW_SKEW_OVER_MASK) != 0, "skew of 65 lane words: no skew error (%s)",
           regs_text(regs).c_str());
-  r.check(!b.deskew->status().locked && b.deskew->status().skew_over, "model locked or saw no skew error");
+  r.check(!b.deskew->status().locked && b.deskew->status().skew_errors > 0, "model locked or saw no skew error");
   r.check(client_words == 0, "%llu client words with the deskew unit never locked",
           static_cast<unsigned long long>(client_words));
   r.check((b.read(DSN_REG_STATUS) & DSN_STATUS_IN_FRAME_MASK) == 0, "receive aligner in frame without deskew lock");
@@ -285,7 +285,6 @@ void test_lanes_gapped(Result& r, const RunOptions& o) {
   s.order = {2, 3, 1, 0};
   s.skew = {700, 0, 3 * kLaneWordBits + 5, 40 * kLaneWordBits};
   for (int p = 0; p < 4; ++p) s.valid.push_back(Pattern::random(p < 2 ? 0.8 : 0.75, o.seed * 31 + p));
-  s.latency = 3561;
   s.ber = 1e-4;
   lanes_traffic(r, o, s, frames_scaled(o, 12), "independent gaps", 16);
 }
@@ -574,7 +573,7 @@ void test_lanes_reset_rx(Result& r, const RunOptions& o) {
   r.check(b.deskew->status().locked, "the design locked again, the model did not");
   run_frames(b, 20);
   check_deskew_regs(r, b, "after RX_RESET");
-  finish_lanes(r, b, true);
+  finish_lanes(r, b, false);
 }
 
 // ---------------------------------------------------------------------------
@@ -590,7 +589,7 @@ void test_lanes_one_lane_spare_valids(Result& r, const RunOptions& o) {
   run_frames(b, frames_scaled(o, 14));
   const DeskewRegs regs = read_deskew(b);
   r.check(!deskew_locked(regs.status), "deskew locked in one-lane mode (%s)", regs_text(regs).c_str());
-  finish_loop(r, b, true);
+  finish_loop(r, b, false);
 }
 
 // LANE_MODE is taken only when the receive datapath leaves reset
@@ -606,7 +605,7 @@ void test_lanes_mode_register(Result& r, const RunOptions& o) {
   const uint32_t status = b.read(DSN_REG_STATUS);
   r.check((status & kLocked) == kLocked, "one-lane receive lost its lock on a LANE_MODE write: STATUS 0x%02x", status);
   b.write(DSN_REG_LANE_MODE, 0);
-  finish_loop(r, b, true);
+  finish_loop(r, b, false);
 }
 
 }  // namespace
