@@ -28,12 +28,17 @@ module dsn_rx_deskew
   localparam int unsigned FIFO_ROWS = (CFG.skew_limit < 2) ? 2 : 1 << $clog2(CFG.skew_limit);
   localparam int unsigned LEVEL_W = $clog2(2 * FIFO_ROWS + 4 + 4 + 1);
 
-  // Clock gate
+  // Clock gate, open while the reset is asserted. The unit's reset comes from a synchronizer
+  // that may start low, so with the gate shut its flops would see neither an edge of the
+  // reset nor a clock and keep their start values in one-lane mode.
   logic gclk;
+  logic gate_enable;
+
+  assign gate_enable = enable_i || !rst_n;
 
   dsn_clock_gate u_clock_gate (
       .clk      (clk),
-      .enable_i (enable_i),
+      .enable_i (gate_enable),
       .test_en_i(test_mode_i),
       .gclk     (gclk)
   );
