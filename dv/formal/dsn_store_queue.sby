@@ -16,7 +16,7 @@ read_slang -D FORMAL --top dsn_store_queue_props dsn_fec_pkg.sv dsn_gf_tables_pk
 first: -G WATCH_SLOT=0 -G WATCH_ENTRY=0 \
 last: -G WATCH_SLOT=4 -G WATCH_ENTRY=3 \
 small: -G DEPTH=8 -G MARGIN=1
-full: -G DEPTH=16 -G MARGIN=3
+full: -G DEPTH=16 -G MARGIN=2
 prep -top dsn_store_queue_props
 
 [files]

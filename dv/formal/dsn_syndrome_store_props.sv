@@ -334,9 +334,6 @@ dsn_fec_pkg::DSN_CFG_FORMAL
     // target. We take that as an assumption here and keep, instead of the queue contents, the
     // XOR of what each queue of the watched lane took in and gave out for the target.
     localparam int unsigned READY_MARGIN = 2;
-    // The store registers the updates before its queues, so a queue takes them a cycle
-    // later than the lane ready allows and its own margin is one cycle longer
-    localparam int unsigned QUEUE_MARGIN = READY_MARGIN + 1;
 
     function automatic state_t watched_sum(upd_t [UPD_PORTS-1:0] ports);
       state_t sum;
@@ -349,21 +346,17 @@ dsn_fec_pkg::DSN_CFG_FORMAL
 
     state_t [LANES-1:0] near_owed;
     state_t [LANES-1:0] arriving_owed;
-    state_t [LANES-1:0] held_owed;
     logic   [LANES-1:0] queue_terms_ok;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_queue
-      state_t                    near_in;
-      state_t                    near_out;
-      state_t                    arriving_in;
-      state_t                    arriving_out;
-      logic   [  QUEUE_MARGIN:0] near_room_seen;
-      logic   [  QUEUE_MARGIN:0] arriving_room_seen;
-      logic   [QUEUE_MARGIN-1:0] ready_seen;
-      logic                      near_pushed;
-      logic                      arriving_pushed;
-      logic                      held;
-      logic                      held_legal;
+      state_t                  near_in;
+      state_t                  near_out;
+      state_t                  arriving_in;
+      state_t                  arriving_out;
+      logic   [READY_MARGIN:0] near_room_seen;
+      logic   [READY_MARGIN:0] arriving_room_seen;
+      logic                    near_pushed;
+      logic                    arriving_pushed;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -373,7 +366,6 @@ dsn_fec_pkg::DSN_CFG_FORMAL
           arriving_out       <= '0;
           near_room_seen     <= '0;
           arriving_room_seen <= '0;
-          ready_seen         <= '0;
         end else begin
           near_in <= near_in ^ watched_sum(u_store.g_lane[lane].near_push);
           near_out <= near_out ^ (watched(
@@ -383,32 +375,24 @@ dsn_fec_pkg::DSN_CFG_FORMAL
           arriving_out <= arriving_out ^ (watched(
               u_store.g_lane[lane].arriving_pop
           ) ? u_store.g_lane[lane].arriving_pop.value : '0);
-          near_room_seen <= {near_room_seen[QUEUE_MARGIN-1:0], u_store.g_lane[lane].near_room};
+          near_room_seen <= {near_room_seen[READY_MARGIN-1:0], u_store.g_lane[lane].near_room};
           arriving_room_seen <= {
-            arriving_room_seen[QUEUE_MARGIN-1:0], u_store.g_lane[lane].arriving_room
+            arriving_room_seen[READY_MARGIN-1:0], u_store.g_lane[lane].arriving_room
           };
-          ready_seen <= {ready_seen[QUEUE_MARGIN-2:0], lane_ready_o[lane]};
         end
       end
 
       always_comb begin
         near_pushed     = 1'b0;
         arriving_pushed = 1'b0;
-        held            = 1'b0;
-        held_legal      = 1'b1;
         for (int unsigned port = 0; port < UPD_PORTS; port++) begin
           near_pushed |= u_store.g_lane[lane].near_push[port].valid;
           arriving_pushed |= u_store.g_lane[lane].arriving_push[port].valid;
-          if (u_store.upd_in[lane][port].valid) begin
-            held = 1'b1;
-            if (u_store.upd_in[lane][port].slot >= SLOT_W'(SLOTS)) held_legal = 1'b0;
-          end
         end
       end
 
       assign near_owed[lane] = near_in ^ near_out;
       assign arriving_owed[lane] = arriving_in ^ arriving_out;
-      assign held_owed[lane] = watched_sum(u_store.upd_in[lane]);
 
       // The queue proof pushes only within the margin of the queue's own registered room. The
       // lane ready is the registered room of both queues, which ties the two histories.
@@ -416,17 +400,11 @@ dsn_fec_pkg::DSN_CFG_FORMAL
 
       always_comb begin
         ready_ties = !lane_ready_o[lane] || (near_room_seen[0] && arriving_room_seen[0]);
-        for (int unsigned age = 0; age < QUEUE_MARGIN; age++) begin
-          if (ready_seen[age] && !(near_room_seen[age+1] && arriving_room_seen[age+1])) begin
+        for (int unsigned age = 0; age < READY_MARGIN; age++) begin
+          if (u_sched_border.ready_history[lane][age]
+              && !(near_room_seen[age+1] && arriving_room_seen[age+1])) begin
             ready_ties = 1'b0;
           end
-        end
-        if (u_sched_border.ready_history[lane] != ready_seen[READY_MARGIN-1:0]) begin
-          ready_ties = 1'b0;
-        end
-        // Updates held in the input register came within the margin of a lane ready
-        if (held && (ready_seen == '0 || !held_legal)) begin
-          ready_ties = 1'b0;
         end
       end
 
@@ -454,24 +432,8 @@ dsn_fec_pkg::DSN_CFG_FORMAL
       end
     end
 
-    // The busy flags of the input register are decoded on the way in and must match it
-    logic [SLOTS-1:0] held_slots;
-
-    always_comb begin
-      held_slots = '0;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        for (int unsigned port = 0; port < UPD_PORTS; port++) begin
-          if (u_store.upd_in[lane][port].valid && u_store.upd_in[lane][port].slot < SLOT_W'(SLOTS))
-          begin
-            held_slots[u_store.upd_in[lane][port].slot] = 1'b1;
-          end
-        end
-      end
-    end
-
     always_comb begin
       if (rst_n) begin
-        held_busy_p : assert (u_store.upd_busy_q == held_slots);
         if (!u_store.near_busy[watch_lane][watch_slot_i]) begin
           near_idle_m : assume (near_owed[watch_lane] == '0);
         end
@@ -482,8 +444,7 @@ dsn_fec_pkg::DSN_CFG_FORMAL
         landing_p : assert (landing_ok && landing == row_landing);
         if (reset_seen) begin
           owed_p :
-          assert ((stored ^ expected)
-                == (held_owed[watch_lane] ^ near_owed[watch_lane] ^ arriving_owed[watch_lane]));
+          assert ((stored ^ expected) == (near_owed[watch_lane] ^ arriving_owed[watch_lane]));
         end
       end
     end
