@@ -432,6 +432,14 @@ module dsn_rx_lane_align
 
   a_slip_only_with_position :
   assert property (@(posedge clk) disable iff (!rst_n) status_o.slip |-> $past(have_position));
+
+  // A slip is seen only as the lane comes back into frame, so the reassembly, which drops
+  // its lock as soon as a lane leaves frame, never takes a slip while running
+  a_slip_at_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_o.slip |-> status_o.in_frame && !$past(
+      in_frame
+  ));
 `endif
 
 endmodule
