@@ -458,6 +458,21 @@ void test_lanes_noise(Result& r, const RunOptions& o) {
   lanes_fault(r, o, f);
 }
 
+void test_lanes_stall(Result& r, const RunOptions& o) {
+  // The latest lane's valid stops for 100 cycles while the others go on, so the others'
+  // FIFOs run ahead of it by more than the skew limit. The transmit side keeps sending,
+  // so that the other lanes do not run dry during the stall.
+  Fault f{"lane stall",
+          [](Bench& b) {
+            b.line_queue_limit = 1024;
+            b.line.set_lane_pattern(2, Pattern::never());
+            b.run(100);
+            b.line.set_lane_pattern(2, Pattern::always());
+          },
+          nullptr, DSN_DESKEW_SKEW_OVER_MASK};
+  lanes_fault(r, o, f);
+}
+
 // ---------------------------------------------------------------------------
 // Lanes that never make a frame
 
@@ -621,6 +636,7 @@ const std::vector<TestCase>& lane_test_cases() {
       {"lanes_slip_bit", test_lanes_slip_bit, Set::kCi},
       {"lanes_slip_word", test_lanes_slip_word, Set::kCi},
       {"lanes_noise", test_lanes_noise, Set::kCi},
+      {"lanes_stall", test_lanes_stall, Set::kCi},
       {"lanes_duplicate", test_lanes_duplicate, Set::kCi},
       {"lanes_lag_255", test_lanes_lag_255, Set::kCi},
       {"lanes_lag_200", test_lanes_lag_200, Set::kCi},
