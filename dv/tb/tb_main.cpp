@@ -28,9 +28,18 @@ struct KnownIssue {
 
 #ifdef DSN_LITE
 const char* const kBuild = "lite";
+const Set kOtherBuildCi = Set::kCiFull;
 #else
 const char* const kBuild = "full";
+const Set kOtherBuildCi = Set::kCiLite;
 #endif
+
+// Set of a test on this build
+Set build_set(Set set) {
+  if (set == kOtherBuildCi) return Set::kLong;
+  if (set == Set::kCiFull || set == Set::kCiLite) return Set::kCi;
+  return set;
+}
 
 // Line format: name, builds (full, lite or both), one or more quoted failure texts,
 // then the reason. # starts a comment. Returns false with `error` set on a bad line.
@@ -142,10 +151,11 @@ int main(int argc, char** argv) {
 
   std::vector<const TestCase*> selected;
   for (const TestCase& test : test_cases()) {
-    bool take = (ci && test.set == Set::kCi) || (long_set && test.set == Set::kLong);
+    const Set set = build_set(test.set);
+    bool take = (ci && set == Set::kCi) || (long_set && set == Set::kLong);
     for (const std::string& name : names) take |= name == test.name;
     if (list) std::printf("%-28s %s\n", test.name,
-                          test.set == Set::kCi ? "ci" : test.set == Set::kLong ? "long" : "extra");
+                          set == Set::kCi ? "ci" : set == Set::kLong ? "long" : "extra");
     if (take) selected.push_back(&test);
   }
   if (list) return 0;

@@ -13,7 +13,8 @@ struct Skip {
   std::string why;
 };
 
-enum class Set { kCi, kLong, kExtra };
+// kCiFull and kCiLite are in the CI set of that build alone and in the long set of the other
+enum class Set { kCi, kLong, kExtra, kCiFull, kCiLite };
 
 struct TestCase {
   const char* name;

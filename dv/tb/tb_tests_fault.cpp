@@ -71,7 +71,7 @@ void test_mf_lock_loss(Result& r, const RunOptions& o) {
 
 const std::vector<TestCase>& fault_test_cases() {
   static const std::vector<TestCase> cases = {
-      {"tx_multiframe", test_tx_multiframe, Set::kCi},
+      {"tx_multiframe", test_tx_multiframe, Set::kCiLite},
       {"mf_lock_loss", test_mf_lock_loss, Set::kCi},
   };
   return cases;
