@@ -131,9 +131,9 @@ committed test shows the case today. Test names are those of
        the FAS is sent in clear. Lane aligners search for the fixed line
        images (word xor scrambler at its place), see `Lane marks` in the
        interface specification.
-     - Not yet run: ``lanes_loopback`` (four-lane loopback at BER 0, no wrong
-       or flagged word) and ``loop_ber0_full`` in one-lane mode, with every
-       transmit frame compared bit for bit with the model
+     - ``lanes_loopback`` (four-lane loopback at BER 0, no wrong or flagged
+       word) and ``loop_ber0_full`` in one-lane mode in ``make test``, with
+       every transmit frame compared bit for bit with the model
    * - 18
      - A one-bit slip of one lane in mid-traffic: the lane went out of frame,
        kept its old offset and relocked one bit away a frame later, while
@@ -144,8 +144,8 @@ committed test shows the case today. Test names are those of
      - Deskew lock drops when any lane goes out of frame or confirms another
        position. Output stops, the receive aligner is forced out of frame,
        and the line stop leaves every affected block unprotected.
-     - Not yet run: ``lanes_slip_bit``, ``lanes_slip_word`` and
-       ``lanes_noise``, each checking that no wrong word leaves unflagged
+     - ``lanes_slip_bit``, ``lanes_slip_word`` and ``lanes_noise`` in
+       ``make test``, each checking that no wrong word leaves unflagged
    * - 19
      - A lane lagging by a whole lane frame (255 words), or by 191 to 254
        words, looked like a skew within the limit, so quarters of different
@@ -155,8 +155,8 @@ committed test shows the case today. Test names are those of
      - Byte 6 of rows 1 to 3 repeats the MFAS. The deskew unit locks only on
        four agreeing copies and drops the lock when a lane's copy misses the
        multiframe count five frames in a row.
-     - Not yet run: ``lanes_lag_255`` and ``lanes_lag_200``, expecting the
-       MFAS cause and no deskew lock
+     - ``lanes_lag_255`` and ``lanes_lag_200`` in ``make test``, expecting
+       a skew or MFAS cause and no deskew lock
    * - 20
      - The flush rule allowed only the received bit or the bit after the
        cut period's flip. A bit corrected in an earlier period, a bit
@@ -181,8 +181,8 @@ committed test shows the case today. Test names are those of
        raised from the FIFO levels before any can overflow. A macro FIFO
        holds two lane words a row and alternates writes and reads, or the
        FIFO is in flops.
-     - Not yet run: ``lanes_skew_limit`` (exactly 64 lane words, lanes on a
-       gapped valid of two in three) and ``lanes_skew_past_limit`` (65)
+     - ``lanes_skew_limit`` (exactly 64 lane words, lanes on a gapped valid
+       of two in three) and ``lanes_skew_past_limit`` (65) in ``make test``
 
 Not adopted: growing the window by a block. Six blocks need about 3,049
 words of departure lag, which is past both the latency budget and the

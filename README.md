@@ -6,20 +6,21 @@ rate-239/255 staircase code whose components are triple-error-correcting BCH
 codes, decoded iteratively over a five-block window, and has an RS(255,239)
 mode. The datapaths are 512 bits wide at 320 MHz on ASAP7.
 
-This is release 1.0, and the ID register reads 0xD5EC0100 (version 1.0). The
-results table below gives every target of the requirements beside its measured
-figure and the make target that measured it. The targets that are missed
-stand in the known-issue list with their reasons. None of them is a wrong
-client word without a flag or a hang.
+The tree holds release 1.0, whose ID register reads 0xD5EC0100 (version 1.0),
+and the first of the later features, a four-lane receive line with lane
+deskew. The results table below gives every target of the requirements
+beside its measured figure and the make target that measured it. The targets
+that are missed stand in the known-issue list with their reasons. None of
+them is a wrong client word without a flag or a hang.
 
 ```
  client AXI-S --> tx framer --> staircase --> [RS enc] --> scrambler --> [error ins] --> tx line
   (tready)     FIFO, overhead    encoder                                      |  loopback
                                                                               v
- rx line --> aligner --> arrival syndromes --> syndrome store <--> scheduler <--> 16 BCH decoders
-                 |                                                   |  data flips
-                 +--> window memory (20 SRAM macros) <---------------+<-- [RS decoder]
-                              +--> deframer --> client AXI-S (valid only)
+ rx line --> [four-lane deskew] --> aligner --> arrival syndromes --> syndrome store <--> scheduler <--> 16 BCH decoders
+  4 lanes     lane aligners, FIFOs      |                                                   |  data flips
+                                        +--> window memory (20 SRAM macros) <---------------+<-- [RS decoder]
+                                                     +--> deframer --> client AXI-S (valid only)
  APB4 --> registers, interrupts, performance monitor
 ```
 
@@ -69,6 +70,15 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
   fill, overhead, scrambler and a line output that runs at every ready cycle.
 - Staircase encoder and RS(255,239) encoder (build option), chained, each
   passing the other mode's frames through.
+- Four-lane receive line (set by `LANE_MODE` when the receive datapath leaves
+  reset): lane marks in the overhead of rows 1 to 3 with MFAS copies, a lane
+  aligner per physical lane that finds its logical lane and bit offset in any
+  lane order, lane FIFOs in one `fakeram7_64x256` each for a skew of up to 64
+  lane words, reassembly into frame-aligned words, and a lock that drops on a
+  lane out of frame, a slip, a missing or duplicated lane, MFAS copies that
+  disagree or a skew past the limit, forcing the aligner out of frame. In
+  one-lane mode the deskew unit is idle and clock-gated and the path and its
+  latency are those of release 1.0.
 - Receive aligner: FAS search at all 512 bit offsets, error-tolerant in-frame
   check, OOF, LOF, multiframe lock with loss on MFAS mismatches, descrambler,
   receive mode vote. Nothing is decoded until the receive mode is known after
@@ -94,7 +104,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 |---|---|---|---|
 | Post-FEC errors at pre-FEC BER 4.5e-3, RTL | none in 10^8 payload bits, bit-exact | 1.018e8 payload bits after the 32-frame warm-up at one word a cycle: 0 post-FEC payload bit errors, 0 flagged words, 0 overruns, 0 early departures; 208,867 client words equal to the model in data and flags, CORR_ONES and CORR_ZEROS equal to the model in each of 440 periods, latency 2,553 cycles for every word; the last five blocks before the final line stop are flagged and counted apart | `make test` (`post_fec_4.5e-3`) |
 | Post-FEC errors at 4.5e-3, model only | none in 10^8 payload bits | 0 on each of 3 seeds of 1.0e8 bits (P = 4, VETO_PASSES = 2); 0, 5, 0 with P = 3 | `make model-ber` |
-| Receive latency at one word a cycle | constant, at most 2,940 cycles | 2,553 cycles (L 2,541 + D_RX 12) for every client word, also with gapped input | `make test` (`latency_*`) |
+| Receive latency at one word a cycle | constant, at most 2,940 cycles | 2,553 cycles (L 2,541 + D_RX 12) for every client word, also with gapped input. In four-lane mode 2,560 cycles (L + D_RX + D_DESKEW 7) from the latest lane's quarter of each word, for every word, in three lane orders at skews of up to 64 lane words and with independently gapped lanes | `make test` (`latency_*`, `lanes_latency`, `lanes_lock_orders`, `lanes_gapped`) |
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
@@ -102,6 +112,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Formal | invariants proved at small size | 17 proofs and 2 simulation runs of their concurrent forms (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded, the sequencer's row side of the block veto unbounded at the formal and at the full size, crossing-update router bounded at 5 steps), all 19 passed in the final `.ci/run` of this release (1,065 s wall, 976 s of processor time, six cores shared with the other steps). The decode core and the whole receive decode path build and lint at the formal size (`make lint-formal`), but the three invariants are not proved over the core as a whole (known issue) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this release (2,337 s wall, 2,842 s of processor time). Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. Five rows follow their lines to new places after the formal-size rewrite, and m10 takes the renamed frame word count on its line with the same fault. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
 | CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this release (commit 4945edb, a clean clone with an empty HOME, `CI_JOBS` from the six cores of the machine, while a layout and equivalence runs shared it) took 2,862 s (48 minutes) with 11,343 s of processor time: lint and elaboration 307 s wall, proofs 1,065 s, mutant table 2,337 s, tests 2,855 s (7,254 s of processor time), coverage 3 s, every step passing. It was not run on two cores; at its processor time two cores need at least 95 minutes. Earlier in this release, every step passed in each of three `.ci/run`s on clean clones with an empty HOME. On two cores (`taskset -c 0,1`, `CI_JOBS=2`, commit 45b1652): 6,537 s (109 minutes) with 12,907 s of processor time, mutant table 2,963 s wall (2,991 s), proofs 924 s (928 s), lint and elaboration 279 s (264 s), tests 6,531 s (8,712 s), coverage 5 s; the cover-point fix of commit 9024bff was copied into that clone before its coverage step, and the later commits change constraints, documents and four mutant line numbers. On the other six cores (`taskset -c 2-7`, `CI_JOBS=6`): 2,205 s (37 minutes) with 11,123 s of processor time on commit 936655b (lint and elaboration 192 s wall, proofs 973 s, mutants 2,198 s, tests 2,081 s; its coverage step failed on the cover-point names, fixed in 9024bff), and 2,938 s (49 minutes) with 13,862 s on commit 5c243b7, while a synthesis run shared those cores. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two releases that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. No run on all eight cores of an otherwise idle machine was made | `.ci/run` |
+| Flush in mid-period | the words of every block that a flush releases flagged unprotected, and their data within the flush rule of the specification | When a flush cuts a decode period short, the design lands only part of that period's flips, while the model applies them all at the period start. The flips that have landed now stay and the rest are dropped. The words of the blocks that the flush releases are flagged unprotected, and each of their bits keeps its value at the start of the cut period unless the period flips it, in which case it may hold either value. The payload count of such a frame is free under the same rule, and `CORR_ONES` and `CORR_ZEROS` lie between the counts without and with the period's flips. The model gives the start state, the flipped bits and both counter bounds, and the testbench holds those words to the rule and every other word to the model exactly. `mf_jump_seed23`, `lof_half_decoded_window_seed41` and `reset_tx_traffic_seed41` now pass on both builds (`make test-top-long`, and `reset_tx_traffic_seed41` also in `make test`). On the lite build 71 words of `mf_jump_seed23` and 80 of `lof_half_decoded_window_seed41` are held to the rule, and 9 and 46 of them differ from the model's data within it, the words that failed before. `make tb-flush-faults` applies three deliberate checker faults to a copy of the tree (a bit outside the rule, a lost unprotected flag, a word lost after the stream is taken up again) and requires `reset_tx_traffic_seed41` to fail on each. | `make test` (`reset_tx_traffic_seed41`), `make test-top-long` (`mf_jump_seed23`, `lof_half_decoded_window_seed41`), `make tb-flush-faults` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
@@ -121,13 +132,15 @@ runner fails on any other failure and on a listed test that passes.
 | Issue | Reason |
 |---|---|
 | Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. |
-| Formal proof of the decode core | The whole receive decode path (arrival unit, decode core and window memory) and the staircase encoder build at the formal size of the specification, and `make lint-formal` lints the decode core and the receive decode path (`dv/formal/dsn_rx_decode_path_formal.sv`) at that size. No proof reads the whole core, and no property wrapper of it with its own shadow of the window bits has been written, so its three invariants are not proved as a whole. The departure timing is proved for L of 64, 100 and 127 and for the first word after reset at any L from 64 to 127 (unbounded, `make formal`). The store update queue is proved unbounded at 16 entries (`store_queue.target_first`), and the whole store only up to step 5 after reset. The unbounded store proof `syndrome_store.target_first` (`make formal-slow`) no longer fails its induction, but was still undecided at its limit of 1,800 s. The crossing-update router is proved only up to step 4 after reset (`sched_route.settled_5`); step 6 was not finished after 342 s. The rewrites that give these units their sizes from the configuration are meant to leave the full build unchanged. For the arrival unit, the encoder and the window memory, the equivalence checker proves the new RTL equal to the unit netlists of commit 632ea35 that the gate-level runs and the whole-top timing use (`make equiv PNR_UNIT=NAME` with `PNR_RESULTS` set to the synthesized netlist's folder, see `doc/implementation.rst`); `dsn_window_flip_in`, `dsn_window_rmw` and `dsn_window_departure` were also proved equal to their earlier RTL (`dv/scripts/rtl_equiv.sh`). The earlier rewrite of the store and the scheduler passed every test of `make test` with the same figures as before, and `dsn_store_queue`, `dsn_sched_period` and `dsn_sched_flags` were proved equal to their earlier RTL, but the merged `dsn_sched_issue`, `dsn_sched_route`, `dsn_sched_addr`, `dsn_sched_veto`, `dsn_window_scheduler` and `dsn_sc_decode_core` were not (a check of the whole scheduler and of the store against the netlists of commit f2c6353 gave no answer within its budget of 40 minutes); the netlists of these units that the release figures use were synthesized from the present RTL |
-| Timing | Assembled from the unit netlists made with this release's border budgets, the whole top meets 320 MHz with +33 ps (`make synth`) and the lite build with +34 ps (`make synth-lite`), once the aligner's unbuffered `word_o` net of 44 loads is modeled in both units alone, by its load on the aligner and its slew on the scheduler (`doc/implementation.rst`, Border budgets). The margin is small, and the scheduler's reported slack moves by more than that from run to run. Under that slew the scheduler alone misses by 63 ps on `word_i` into its row flags, where at the top the word arrives 220 ps before the end of its budget (`make synth-unit-dsn_window_scheduler`). About 210 ps of what the units alone did not see on this path were two nets of over 200 loads inside the scheduler, which a unit alone counts as the buffer trees of layout and the assembled top times with all their pins (`doc/implementation.rst`, Results). The store still misses by 113 ps on paths from `upd_i` into its arriving-set queues (`make synth-unit-dsn_syndrome_store`), through nets that synthesis leaves for layout to buffer. Its layout estimate meets with +7 ps and it has +625 ps between registers, so no path inside it misses; the 304 ps inside its arriving-set queue seen on earlier RTL is gone. The arrival unit meets the far side of the scheduler's `col_load_i` budget in synthesis (+176 ps, `make synth-unit-dsn_sc_arrival`) but its layout estimate misses it by 200 ps, and its layout was not made again with it. RTL changes that bring the scheduler alone to -107 ps and the store alone to +1 ps under the common budgets exist but were not run through the tests, so they are not in this release (`doc/implementation.rst`). Recovery at the asynchronous resets is left out of these figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
-| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The arrival unit, the encoder and the window memory were rewritten after their layouts to build at the formal size. The encoder and the window memory were laid out again from their netlists of commit 632ea35, with the same figures, and their routed netlists are proved equal to the rewritten RTL (`doc/implementation.rst`, Netlists of the release RTL). The arrival unit's routed netlist is of the RTL before the rewrite and was not compared with it; only its synthesized netlist is proved equal to the present RTL. No gate-level simulation of a routed netlist has been run. |
+| Formal proof of the decode core | The three invariants are proved link by link at the formal size, each link against border properties that its neighbour proves (`doc/design.rst`, Invariants and how they are proved, and `dv/formal/README.rst`). Proved unbounded: the arrival unit's row states and column loads (`sc_arrival.sums_formal`), the store on the proved property of its queues (`syndrome_store.target_free`, `store_queue.target_free`), the decoder with its border to the scheduler, the result stage (`sched_veto.flips`) and the crossing-update router with free flips at a buffer of 4 groups (`sched_route.settled_4`). Not proved unbounded: the router at the core's buffer of 32 groups (undecided after 1,800 s with k-induction and after 1,500 s with abc pdr, `make formal-slow`) and the order of words through the window banks (bounded to step 15 in `make formal` and step 19 in `make formal-slow`). No proof covers the flip mapper (`dsn_sched_addr`), the store's read path into the decoders, or the scheduler's own clears, column loads, slot clears and tag slots at the store border, and the arrival proof assumes valid words at least two cycles apart, where the full size takes one a cycle in the aligner's order. These are checked only in simulation, by the receive decode path test at the formal size (`test-rxpath`), which checks invariant 1 in every settled cycle, invariant 2 at every flip group and invariant 3 at every departure in both simulators. |
+| Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. Recovery at the asynchronous resets is left out of the synthesis figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
+| Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The arrival unit, the encoder and the window memory were rewritten after their layouts to build at the formal size. The encoder and the window memory were laid out again from their netlists of commit 632ea35, with the same figures, and their routed netlists are proved equal to the rewritten RTL (`doc/implementation.rst`, Netlists of the release RTL). The arrival unit's routed netlist is of the RTL before the rewrite and was not compared with it; only its synthesized netlist is proved equal to the present RTL. No gate-level simulation of a routed netlist has been run. Four-lane mode changed the receive aligner, the transmit framer and the register file, and each was laid out again alone at full size on the RTL of this tree (`dsn_rx_aligner` 26,400 cells, setup +186 / +360 ps, hold +14 / +6 ps; `dsn_tx_framer` 91,167 cells, +518 / +736, +11 / +10; `dsn_regs` 3,516 cells, +709 / +852, +9 / +7; each with no router DRC violation and its routed netlist proved equal, at a load of 17 to 27). The new deskew unit was laid out alone (`dsn_rx_deskew`, 91,014 cells with its four `fakeram7_64x256`, every net routed, no router DRC violation, setup +565 / +797 ps, hold +33 / +4 ps, routed netlist proved equal, 868 s at a load of about 25), but on its RTL before two later changes (the lane aligner's loss-of-frame clear after sixteen whole lane frames and the clock gate held open in reset), and it was not laid out again. The registered borders changed the scheduler and the arrival unit after their layouts, so the layouts of `dsn_sc_arrival` and `dsn_window_scheduler_formal` are of earlier RTL. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On two cores `.ci/run` took 109 minutes (commit 45b1652), under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour (48 minutes in the final run). It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
-| Gate-level netlist of this tree | The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
+| Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
-| Flush in mid-period | Settled in the specification. When a flush cuts a decode period short, the design lands only part of that period's flips, while the model applies them all at the period start. The flips that have landed now stay and the rest are dropped. The words of the blocks that the flush releases are flagged unprotected, and each of their bits keeps its value at the start of the cut period unless the period flips it, in which case it may hold either value. The payload count of such a frame is free under the same rule, and `CORR_ONES` and `CORR_ZEROS` lie between the counts without and with the period's flips. The model gives the start state, the flipped bits and both counter bounds, and the testbench holds those words to the rule and every other word to the model exactly. `mf_jump_seed23`, `lof_half_decoded_window_seed41` and `reset_tx_traffic_seed41` now pass on both builds (`make test-top-long`, and `reset_tx_traffic_seed41` also in `make test`). On the lite build 71 words of `mf_jump_seed23` and 80 of `lof_half_decoded_window_seed41` are held to the rule, and 9 and 46 of them differ from the model's data within it, the words that failed before. `make tb-flush-faults` applies three deliberate checker faults to a copy of the tree (a bit outside the rule, a lost unprotected flag, a word lost after the stream is taken up again) and requires `reset_tx_traffic_seed41` to fail on each. |
+| Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` is in the long set. |
+| Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
+| Receive aligner LOF clear | Found by reading: the one-lane receive aligner clears LOF one frame earlier than the specification's wording of the hysteresis. No test reads LOF in that frame, and it predates four-lane mode. The lane aligners follow the specification. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
