@@ -108,15 +108,15 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 91.5% of lines (1,894 of 2,069) and 93.9% of branches (1,164 of 1,240) merged over the unit benches and both builds in the final `.ci/run` of this release (commit 4945edb, six cores); 45 of 46 cover points hit, and the other (`c_veto_block_row`) is proved unreachable and listed as a known gap with its proof. The figures were 94.3% and 98.1% before the arrival unit was rewritten for the formal size: its segment syndrome unit now computes its tables in functions that run only at elaboration, and their 53 lines and 53 branches count as never run (`dsn_sc_seg_syndrome.sv` at 60.2%); they are not excluded | `make coverage` |
-| Formal | invariants proved at small size | 17 proofs and 2 simulation runs of their concurrent forms (component decoder, reset synchronizer, client FIFO, store update queue at 16 entries unbounded, syndrome store bounded at 6 steps, window flip queue unbounded, window departure timing and first arrival unbounded, the sequencer's row side of the block veto unbounded at the formal and at the full size, crossing-update router bounded at 5 steps), all 19 passed in the final `.ci/run` of this release (1,065 s wall, 976 s of processor time, six cores shared with the other steps). The decode core and the whole receive decode path build and lint at the formal size (`make lint-formal`), but the three invariants are not proved over the core as a whole (known issue) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this release (2,337 s wall, 2,842 s of processor time). Each row names the cheapest bench and test that we saw catch it (the decode-core rows m19 and m29 only the core bench cases that kill them), top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. Five rows follow their lines to new places after the formal-size rewrite, and m10 takes the renamed frame word count on its line with the same fault. A proof whose engine stops on an error is run once more (`dv/mutants/README.rst`) | `make mutants` |
-| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this release (commit 4945edb, a clean clone with an empty HOME, `CI_JOBS` from the six cores of the machine, while a layout and equivalence runs shared it) took 2,862 s (48 minutes) with 11,343 s of processor time: lint and elaboration 307 s wall, proofs 1,065 s, mutant table 2,337 s, tests 2,855 s (7,254 s of processor time), coverage 3 s, every step passing. It was not run on two cores; at its processor time two cores need at least 95 minutes. Earlier in this release, every step passed in each of three `.ci/run`s on clean clones with an empty HOME. On two cores (`taskset -c 0,1`, `CI_JOBS=2`, commit 45b1652): 6,537 s (109 minutes) with 12,907 s of processor time, mutant table 2,963 s wall (2,991 s), proofs 924 s (928 s), lint and elaboration 279 s (264 s), tests 6,531 s (8,712 s), coverage 5 s; the cover-point fix of commit 9024bff was copied into that clone before its coverage step, and the later commits change constraints, documents and four mutant line numbers. On the other six cores (`taskset -c 2-7`, `CI_JOBS=6`): 2,205 s (37 minutes) with 11,123 s of processor time on commit 936655b (lint and elaboration 192 s wall, proofs 973 s, mutants 2,198 s, tests 2,081 s; its coverage step failed on the cover-point names, fixed in 9024bff), and 2,938 s (49 minutes) with 13,862 s on commit 5c243b7, while a synthesis run shared those cores. The earlier release took 2,823 s and 17,993 s on eight cores. The tests fell from 11,858 s. The change between the two releases that touches them most is the flip router's word-wide update select, whose generated C++ fell from 37.6 MB to 8.6 MB and whose per-bit loops held about 30% of the simulation time in a profile before it. No run on all eight cores of an otherwise idle machine was made | `.ci/run` |
+| Coverage | 90% of lines and branches, every cover point | 90.9% of lines (2,116 of 2,329) and 93.6% of branches (1,199 of 1,281) merged over the unit benches and both builds in the final `.ci/run` of this tree (commit 6f449dc, eight cores); 56 of 58 cover points hit, and the other two are listed as known gaps: `c_veto_block_row`, proved unreachable, and `c_lost_slip` of the deskew unit, argued unreachable from an assertion and a bounded proof but not proved as a whole (`dv/cover/known_gaps.txt`). The arrival unit's segment syndrome unit computes its tables in functions that run only at elaboration, and their lines and branches count as never run (`dsn_sc_seg_syndrome.sv`); they are not excluded | `make coverage` |
+| Formal | invariants proved at small size | 31 proofs and 2 simulation runs of their concurrent forms, all passed in the final `.ci/run` of this tree (655 s wall, 1,857 s of processor time, eight cores shared with the other steps). The three invariants are proved link by link at the formal size against shared border checkers: the arrival unit, the store, the decoder, the result stage and the crossing-update router (at a buffer of 4 groups) unbounded, the window order bounded to step 15, the lane FIFO and lane reassembly bounded (16 and 14 steps). What is not proved is listed under Formal proof of the decode core in the known issues. `test-rxpath` runs the whole receive decode path at the formal size in both simulators with every border checker and a shadow of the window bits | `make formal`, `make test` (`test-rxpath`) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this tree (1,641 s wall, 3,119 s of processor time). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. The deskew unit has no rows yet (known issue) | `make mutants` |
+| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this tree (commit 6f449dc, a clean clone with an empty HOME, `CI_JOBS` from all eight cores of an otherwise idle machine, whose load was that of the run's own eight slots, about 8) passed in 1,646 s (27 minutes) with 12,483 s of processor time: lint and elaboration 150 s wall (267 s), proofs 655 s (1,857 s), tests 1,458 s (7,233 s), mutant table 1,640 s (3,122 s), coverage 4 s. The run before it, on commit 2acbb2a with the same steps and 151 top-level tests, took 1,636 s and 12,549 s. No run on two cores was made on this tree; at this processor time two cores need at least 104 minutes. For that case `post_fec_4.5e-3` runs in CI on the full build only, and `latency_periodic`, `latency_random`, `mode_switch_middle`, `mode_switch_last` and `tx_multiframe` of the full build are in its long set (`make test-top-long`) | `.ci/run` |
 | Flush in mid-period | the words of every block that a flush releases flagged unprotected, and their data within the flush rule of the specification | When a flush cuts a decode period short, the design lands only part of that period's flips, while the model applies them all at the period start. The flips that have landed now stay and the rest are dropped. The words of the blocks that the flush releases are flagged unprotected, and each of their bits keeps its value at the start of the cut period unless the period flips it, in which case it may hold either value. The payload count of such a frame is free under the same rule, and `CORR_ONES` and `CORR_ZEROS` lie between the counts without and with the period's flips. The model gives the start state, the flipped bits and both counter bounds, and the testbench holds those words to the rule and every other word to the model exactly. `mf_jump_seed23`, `lof_half_decoded_window_seed41` and `reset_tx_traffic_seed41` now pass on both builds (`make test-top-long`, and `reset_tx_traffic_seed41` also in `make test`). On the lite build 71 words of `mf_jump_seed23` and 80 of `lof_half_decoded_window_seed41` are held to the rule, and 9 and 46 of them differ from the model's data within it, the words that failed before. `make tb-flush-faults` applies three deliberate checker faults to a copy of the tree (a bit outside the rule, a lost unprotected flag, a word lost after the stream is taken up again) and requires `reset_tx_traffic_seed41` to fail on each. | `make test` (`reset_tx_traffic_seed41`), `make test-top-long` (`mf_jump_seed23`, `lof_half_decoded_window_seed41`), `make tb-flush-faults` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
-| Timing at 320 MHz, whole top, slow corner | no negative slack | met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
-| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget. The syndrome store and the scheduler are laid out at the formal size of the specification, because at the full size (about 800,000 and 510,000 cells) they are too large for the time we have for a layout (the scheduler's full-size layout was stopped after global placement, and the store's was not tried): `dsn_syndrome_store_formal` (34,837 cells, setup +370 / +672 ps, hold +17 / +10 ps) and `dsn_window_scheduler_formal` (39,418 cells, setup +143 / +288 ps, hold +18 / +7 ps), each with every net routed, no router DRC violation and its routed netlist proved equal, under the full-size border budgets, in 568 s for both. The encoder and the window memory were laid out again after their formal-size rewrite, with the same figures, and their routed netlists are proved equal to this tree's RTL; the arrival unit's routed netlist is of its RTL before that rewrite | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`; `make pnr-units PNR_UNITS="dsn_syndrome_store_formal dsn_window_scheduler_formal"` |
+| Timing at 320 MHz, whole top, slow corner | no negative slack | release 1.0 RTL and constraints (this tree changed the scheduler, the arrival unit and the constraints after it, and `make synth` was not run on it, see Timing in the known issues): met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage` and `dsn_sc_arrival`, each laid out alone at the full size; `dsn_window_memory` (486,062 cells, no router DRC violation, setup +241 / +548 ps and hold +21 / +10 ps at the slow / fast corner, routed netlist proved equal), and `dsn_bch_decoder` and `dsn_rx_aligner` again with the far side of the border budgets; `dsn_sc_arrival` not laid out again with its new output budget. The syndrome store and the scheduler are laid out at the formal size of the specification, because at the full size (about 800,000 and 510,000 cells) they are too large for the time we have for a layout (the scheduler's full-size layout was stopped after global placement, and the store's was not tried): `dsn_syndrome_store_formal` (34,837 cells, setup +370 / +672 ps, hold +17 / +10 ps) and `dsn_window_scheduler_formal` (39,418 cells, setup +143 / +288 ps, hold +18 / +7 ps), each with every net routed, no router DRC violation and its routed netlist proved equal, under the full-size border budgets, in 568 s for both. The encoder and the window memory were laid out again after their formal-size rewrite, with the same figures, and their routed netlists are proved equal to this tree's RTL; the arrival unit's routed netlist is of its RTL before that rewrite. For four-lane mode `dsn_rx_aligner`, `dsn_tx_framer` and `dsn_regs` were laid out again on this tree's RTL, and the new `dsn_rx_deskew` (91,014 cells, setup +565 / +797 ps, hold +33 / +4 ps, routed netlist proved equal) on its RTL before two later changes, so its layout is not of this tree (known issue Layout) | `make pnr PNR_UNIT=NAME` (`dsn_rx_deskew` by `make pnr-only`), `make equiv PNR_UNIT=NAME`; `make pnr-units PNR_UNITS="dsn_syndrome_store_formal dsn_window_scheduler_formal"` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
@@ -136,11 +136,11 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. Recovery at the asynchronous resets is left out of the synthesis figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The arrival unit, the encoder and the window memory were rewritten after their layouts to build at the formal size. The encoder and the window memory were laid out again from their netlists of commit 632ea35, with the same figures, and their routed netlists are proved equal to the rewritten RTL (`doc/implementation.rst`, Netlists of the release RTL). The arrival unit's routed netlist is of the RTL before the rewrite and was not compared with it; only its synthesized netlist is proved equal to the present RTL. No gate-level simulation of a routed netlist has been run. Four-lane mode changed the receive aligner, the transmit framer and the register file, and each was laid out again alone at full size on the RTL of this tree (`dsn_rx_aligner` 26,400 cells, setup +186 / +360 ps, hold +14 / +6 ps; `dsn_tx_framer` 91,167 cells, +518 / +736, +11 / +10; `dsn_regs` 3,516 cells, +709 / +852, +9 / +7; each with no router DRC violation and its routed netlist proved equal, at a load of 17 to 27). The new deskew unit was laid out alone (`dsn_rx_deskew`, 91,014 cells with its four `fakeram7_64x256`, every net routed, no router DRC violation, setup +565 / +797 ps, hold +33 / +4 ps, routed netlist proved equal, 868 s at a load of about 25), but on its RTL before two later changes (the lane aligner's loss-of-frame clear after sixteen whole lane frames and the clock gate held open in reset), and it was not laid out again. The registered borders changed the scheduler and the arrival unit after their layouts, so the layouts of `dsn_sc_arrival` and `dsn_window_scheduler_formal` are of earlier RTL. |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | On two cores `.ci/run` took 109 minutes (commit 45b1652), under the two-hour limit but not well under it, and on six cores 37 to 49 minutes against the aim of half an hour (48 minutes in the final run). It uses 11,100 to 13,900 s of processor time, which needs at least 93 minutes on two cores. The tests take about 7,000 to 8,900 s of it, the mutant table 2,900 to 3,500 s and the proofs about 1,000 s. The long top-level tests run as long as their targets need (the 10^8-bit post-FEC run, the mode switches over three multiframes, the start-up of the operating-point tests), so only fewer test runs would cut much more, for example some tests on one build only, which the test list does not allow yet. In a profile of `loop_ber4.5e-3_full` after the router change, the store lanes (16%) and the window's flip-combining units (16%) lead the simulation time. The mutant table builds the decode-core bench again apart from the test step's build of it (about 750 s). Verilator 5.052 refuses hierarchical mode on the type parameters of `dsn_bch_decoder`. |
+| CI time | On all eight cores of an idle machine `.ci/run` takes 27 minutes. It was not run on two cores on this tree. Its 12,483 s of processor time need at least 104 minutes on two cores, against the two-hour limit (109 minutes were measured on two cores for commit 45b1652 at 12,907 s). The link proofs raised the proofs' processor time to 1,857 s, and the four-lane tests add about 400 s. The lite build's CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
 | Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
-| Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` is in the long set. |
+| Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` (long set) fails on the lite build: all 11,361 client words match the model and no payload error falls between the warm-up and the last five blocks, but the run ends with LOF still set, no multiframe lock and overruns counted (`dv/tb/known_issues.txt`). Its cause is not known yet, and the full build was not run. |
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
 | Receive aligner LOF clear | Found by reading: the one-lane receive aligner clears LOF one frame earlier than the specification's wording of the hysteresis. No test reads LOF in that frame, and it predates four-lane mode. The lane aligners follow the specification. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
