@@ -131,7 +131,7 @@ runner fails on any other failure and on a listed test that passes.
 
 | Issue | Reason |
 |---|---|
-| Cover point not reached | One cover point has no hit (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. |
+| Cover point not reached | Two cover points have no hit. The first (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. The second is `c_lost_slip` of the deskew unit, a drop of the lock on a slip while running. A lane aligner reports a slip only with the word that brings its lane back into frame (assertion `a_slip_at_confirm`), and the lane's loss of frame before it has already dropped a running reassembly, so the cause is never taken while running and a slipped lane shows as lane OOF or MFAS. The reassembly's other source of the cause, a read of words with different positions, is ruled out only up to the bound of its proof (14 steps). This is an argument, not a proof of the whole, and the `DESKEW_STATUS` slip bit therefore never reads 1. |
 | Formal proof of the decode core | The three invariants are proved link by link at the formal size, each link against border properties that its neighbour proves (`doc/design.rst`, Invariants and how they are proved, and `dv/formal/README.rst`). Proved unbounded: the arrival unit's row states and column loads (`sc_arrival.sums_formal`), the store on the proved property of its queues (`syndrome_store.target_free`, `store_queue.target_free`), the decoder with its border to the scheduler, the result stage (`sched_veto.flips`) and the crossing-update router with free flips at a buffer of 4 groups (`sched_route.settled_4`). Not proved unbounded: the router at the core's buffer of 32 groups (undecided after 1,800 s with k-induction and after 1,500 s with abc pdr, `make formal-slow`) and the order of words through the window banks (bounded to step 15 in `make formal` and step 19 in `make formal-slow`). No proof covers the flip mapper (`dsn_sched_addr`), the store's read path into the decoders, or the scheduler's own clears, column loads, slot clears and tag slots at the store border, and the arrival proof assumes valid words at least two cycles apart, where the full size takes one a cycle in the aligner's order. These are checked only in simulation, by the receive decode path test at the formal size (`test-rxpath`), which checks invariant 1 in every settled cycle, invariant 2 at every flip group and invariant 3 at every departure in both simulators. |
 | Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. Recovery at the asynchronous resets is left out of the synthesis figures until the reset trees are buffered in layout (`doc/implementation.rst`). |
 | Layout | Laid out clean and proved equal to the RTL, each alone at the full size: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (`make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`). The window memory needed a full macro halo and 25% utilization for its global routing to converge. The decoder and the aligner were laid out again with the far side of the border budgets; the arrival unit was not (see Timing). The syndrome store and the scheduler are laid out only at the formal size (`dsn_syndrome_store_formal`, `dsn_window_scheduler_formal`, which `make pnr-units` lists in their place), so whether they route and meet timing at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size (`doc/implementation.rst`). `make pnr-units` has not been run over its whole list on this tree. The arrival unit, the encoder and the window memory were rewritten after their layouts to build at the formal size. The encoder and the window memory were laid out again from their netlists of commit 632ea35, with the same figures, and their routed netlists are proved equal to the rewritten RTL (`doc/implementation.rst`, Netlists of the release RTL). The arrival unit's routed netlist is of the RTL before the rewrite and was not compared with it; only its synthesized netlist is proved equal to the present RTL. No gate-level simulation of a routed netlist has been run. Four-lane mode changed the receive aligner, the transmit framer and the register file, and each was laid out again alone at full size on the RTL of this tree (`dsn_rx_aligner` 26,400 cells, setup +186 / +360 ps, hold +14 / +6 ps; `dsn_tx_framer` 91,167 cells, +518 / +736, +11 / +10; `dsn_regs` 3,516 cells, +709 / +852, +9 / +7; each with no router DRC violation and its routed netlist proved equal, at a load of 17 to 27). The new deskew unit was laid out alone (`dsn_rx_deskew`, 91,014 cells with its four `fakeram7_64x256`, every net routed, no router DRC violation, setup +565 / +797 ps, hold +33 / +4 ps, routed netlist proved equal, 868 s at a load of about 25), but on its RTL before two later changes (the lane aligner's loss-of-frame clear after sixteen whole lane frames and the clock gate held open in reset), and it was not laid out again. The registered borders changed the scheduler and the arrival unit after their layouts, so the layouts of `dsn_sc_arrival` and `dsn_window_scheduler_formal` are of earlier RTL. |
