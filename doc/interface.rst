@@ -823,7 +823,7 @@ overrun may occur.
      - 2,541 cycles
      - At one word a cycle, four decode periods for every block
 
-At one word a cycle a period lasts 504 or 508 cycles and the default *L*
+At one word a cycle a period lasts 504, 508 or 509 cycles and the default *L*
 gives each block four periods through its row set. At a gapped line rate
 the same *L* leaves fewer periods, and the latency stays at *L* + D_RX. At
 two valid words in three, *L* = 3,561 restores four periods.
