@@ -870,17 +870,19 @@ Unprotected words
 
 A client word without the unprotected flag (``tuser[1]``) has had all the
 decoding that this specification gives its data. One rule sets the flag,
-whatever cut the decoding short, and it is applied when each frame-aligned
-word departs from the window memory. The word departs unprotected when
+whatever cut the decoding short. A client word is flagged when
 
-* it leaves early,
-* the receive mode was unknown when it arrived,
-* in staircase mode, a bit of it lies in a block that is not protected at the
-  departure, or
-* in RS mode, its frame row was not decoded.
+* a frame-aligned word that holds one of its bytes leaves early or arrived
+  while the receive mode was unknown,
+* in staircase mode, a bit of it lies in a block that is not protected, or
+* in RS mode, a byte of it lies in a frame row that was not decoded.
 
-A client word is flagged when any frame-aligned word that holds one of its
-bytes departs unprotected. The cases below show the rule at the default *L*.
+The flag goes by the bytes of the client word alone, not by the rest of the
+frame-aligned words that hold them. For example, after a lock the last
+payload word of a row shares a frame-aligned word with parity of the
+previous block, which is not protected, but its own bits lie in a protected
+block, so it leaves unflagged. The cases below show the rule at the default
+*L*.
 
 * Flush. A new frame position, the loss of multiframe lock after a far-end
   restart at the same position, and a far-end reset all flush the window.
@@ -940,7 +942,10 @@ Receive client flags
        bad payload count.
    * - 1
      - unprotected
-     - The word departed unprotected, see `Unprotected words`_
+     - Staircase: a bit of the word lies in a block that is not protected.
+       RS: a byte of the word lies in a frame row that was not decoded. Also
+       when a frame-aligned word that holds a byte of it left early or
+       arrived while the receive mode was unknown. See `Unprotected words`_.
    * - 2
      - RS mode
      - The frame was decoded in RS mode
