@@ -948,7 +948,8 @@ Receive client flags
        arrived while the receive mode was unknown. See `Unprotected words`_.
    * - 2
      - RS mode
-     - The frame was decoded in RS mode
+     - The frame arrived while the receive mode was RS, whether or not its
+       rows were decoded
    * - 3
      - frame start
      - First client word of a frame
