@@ -1178,7 +1178,8 @@ A cause bit of ``DESKEW_STATUS`` is set when its cause occurs and holds until
 the deskew unit locks again, so after a drop it tells why.
 
 Counters (RC) are 32 bits and saturate. A read returns the count and leaves
-it. A write of any value to a counter clears it. A frame time is the interval
+it. A write of any value to a counter clears it, whatever ``pstrb_i`` holds.
+A frame time is the interval
 between the arrivals of two consecutive frame starts at the window.
 
 ``CORR_ONES`` and ``CORR_ZEROS`` count every flip of an accepted staircase
