@@ -1139,7 +1139,8 @@ nothing.
      - EARLY_DEP
      - RC
      - 0
-     - Words that left the window early
+     - Frame-aligned words that left the window early, also words of frames
+       that are not delivered
    * - 0x05C
      - TX_FILL
      - RC
