@@ -614,7 +614,8 @@ its place in the multiframe from the expected value, also when it carries
 another. After 5 mismatches in a
 row the lock is lost, the window is flushed and the lock is sought again, even
 if the frame position has not changed. This catches a far-end restart whose
-new frame start falls on the old position.
+new frame start falls on the old position. The frame that brings the fifth
+mismatch is not in lock and is not delivered.
 
 For example, when a clean stream starts at a frame boundary, the FAS of frame
 0 is the candidate and the FAS of frame 1 confirms it, so frame 1 is the first
