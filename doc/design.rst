@@ -308,7 +308,12 @@ the store through the router and back.
 The component decoder is a pipeline of ``BCH_LATENCY`` stages with one
 request a cycle. It solves the error locator in closed form and finds roots
 from constant tables after moving the polynomial to a normal form, so there
-is no Chien sweep.
+is no Chien sweep. At the formal size it takes the t = 2 locator
+``dsn_bch_locator_t2``, which reads S1 from ``syndrome_i[0]`` and S3 from
+``syndrome_i[1]``, gives in ``root_o`` the locators α\ :sup:`e` of up to two
+errors in any order with 0 for a missing one, raises ``locator_ok_o`` when a
+set of at most two exponents in 0 to 30 gives those syndromes, and runs in
+six stages, stage *j* loading when ``stage_valid_i[j]`` is high.
 
 Unit borders
 ------------
