@@ -992,7 +992,10 @@ reset the transmitter starts with MFAS 0 and a chain start, and the receiver
 starts out of frame. A receive reset leaves every lane out of frame with LOF
 set, empties the lane FIFOs and clears the deskew lock without raising
 ``DESKEW_LOST``. The causes in ``DESKEW_STATUS`` read 0 while
-``CTRL.RX_RESET`` is 1.
+``CTRL.RX_RESET`` is 1. A receive reset raises none of the causes OOF
+entered, LOF raised, Multiframe lock lost and Receive mode changed, and it is
+not counted in ``OOF_EVENTS``, although ``STATUS`` bits 0 to 2 and 4 take
+their reset values.
 
 Registers
 ---------
@@ -1214,7 +1217,8 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
    * - 1
      - LOF raised
    * - 2
-     - Multiframe lock lost
+     - Multiframe lock lost after five MFAS mismatches in a row. A new frame
+       position, which also ends the lock, does not raise it.
    * - 3
      - A row or codeword found uncorrectable
    * - 4
@@ -1226,7 +1230,8 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
    * - 7
      - Transmit fill word placed
    * - 8
-     - Receive mode changed (``STATUS`` bit 4 changes)
+     - Receive mode changed (``STATUS`` bit 4 changes), except by a receive
+       reset
    * - 9
      - DESKEW_LOST, the deskew lock dropped
 
