@@ -651,7 +651,10 @@ decoded in either mode until it is known. It becomes known at the first
 multiframe boundary in lock, where the vote of the frames received since the
 lock decides, or ``RX_MODE.FORCE`` if it is 2 or 3. If ``RX_MODE.FORCE`` is 2
 or 3 in the frame that completes the lock, the mode is known from that frame
-on. A tie leaves the mode unknown until the next boundary. Frames that arrive
+on. ``RX_MODE.FORCE`` is sampled 6 cycles after the arrival of word 0 of that
+frame, and at a boundary 6 cycles after the arrival of word 0 of the first
+frame of the multiframe.
+A tie leaves the mode unknown until the next boundary. Frames that arrive
 in lock while the mode is unknown are delivered undecoded, every client word
 of them with ``tuser[1]`` set and ``tuser[2]`` clear, and ``STATUS`` bit 4 and
 ``RX_MODE`` bit 8 read 0 meanwhile. So a receiver that locks by vote onto a
