@@ -602,7 +602,12 @@ the window is flushed.
 
 In frame, the FAS at the expected place is good when it has at most 3 bit
 errors. After 5 bad FAS in a row the aligner goes out of frame (OOF) but keeps
-its position and keeps delivering with it while it searches. A search that
+its position and keeps delivering with it while it searches. The search takes
+up no candidate that starts before bit 1 of the last line word taken by the
+third cycle after the arrival (see below) of word 0 of the frame with the
+fifth bad FAS. At one word a cycle that is bit 1 of the third line word after
+the one that completes word 0, 2,001 − *q* bits after the last bit of that
+FAS, where word 0 ends at bit *q* of its line word. A search that
 confirms the same position ends OOF with no flush. LOF is raised when OOF has
 lasted 16 frame times (16 × 255 valid words) and cleared after 16 frames in
 frame.
