@@ -502,9 +502,10 @@ rules of the receive aligner counted in lane words.
   frame in frame, 16 × 255 valid lane words after the confirming mark. A lane
   leaves reset out of frame with LOF set.
 * A lane goes in frame 5 cycles after the cycle in which it takes the lane
-  word that completes its confirming mark. A bad or good mark changes the
-  OOF count, and the LOF count in frame, 7 cycles after the lane word that
-  completes that mark.
+  word that holds the last bit of the word that starts with its confirming
+  mark. A bad or good mark changes the OOF count, and the LOF count in
+  frame, 7 cycles after the lane word that holds the last bit of the word
+  that starts with that mark.
 * The lane aligner delivers its stream cut into lane words that start at a
   mark, each with its position in the lane frame. The MFAS copy of a lane is
   byte 6 of its mark word xor the scrambler byte of `Lane marks`_.
