@@ -516,7 +516,9 @@ rules of the receive aligner counted in lane words.
    frame with four different logical lanes and physical lane 0 has delivered
    a word since it went in frame. It takes the position *p0* of the last word
    that physical lane 0 delivered up to and including that cycle, and sets
-   the start position *P* = (*p0* + 65) mod 255. After a drop the same rule
+   the start position *P* = (*p0* + 65) mod 255. A lane delivers each word 5
+   cycles after the cycle in which it takes the lane word that holds the
+   word's last bit. After a drop the same rule
    applies from the cycle of the drop on. Each
    lane keeps its words from the first one at position *P* on, in a FIFO of
    its own. From the first cycle in which all four FIFOs hold a word, the unit
