@@ -851,6 +851,9 @@ whichever comes first, with the protection that the block has by the chain
 rule and by the line stops seen up to then. A block that freezes at a period
 start and loses its protection to a line stop before its row flags are taken
 keeps its rows in the count, although its words depart without row flags.
+When the first word of a block leaves early, the row flags are still taken
+F_LEAD cycles before the cycle *t* + *L* in which that word would have
+departed, where *t* is its arrival.
 
 RS decoding
 ~~~~~~~~~~~
@@ -868,6 +871,10 @@ is read from overhead byte 8 of row 0 after decoding. A value above 238 is
 taken as 238 and every word of that frame is flagged uncorrectable. Payload
 words 0 to *N* - 1 are delivered in order. Word 0 has ``tuser[3]`` set and
 word *N* - 1 has ``tlast`` set. A frame with *N* = 0 delivers nothing.
+At a new frame position, word 0 of the new frame takes the place of the old
+position's frame-aligned word that would complete in the same line word, and
+that old word is not delivered. A frame that a realignment cuts off before
+its payload word *N* - 1 ends without ``tlast``.
 
 A client word is presented exactly D_RX cycles after the frame-aligned word
 that holds its last byte departs from the window memory, which is *L* + D_RX
