@@ -803,7 +803,7 @@ modulo 2.
 sequence is not finished by then, the rest of it is abandoned, the overrun is
 counted and ``IRQ_STATUS.OVERRUN`` is raised. This is the only case in which
 the design may differ from this description, and at the operating point no
-overrun may occur.
+overrun may occur while ``DEC_CFG.PASSES`` is 4 or less.
 
 .. list-table::
    :header-rows: 1
