@@ -62,7 +62,7 @@ committed test shows the case today. Test names are those of
      - high
      - Two-stage shadow: announced for a whole multiframe, applied at the
        next.
-     - ``mode_switch_start``, ``mode_switch_middle`` and ``mode_switch_last`` in ``make test``, each in both directions
+     - ``mode_switch_start``, ``mode_switch_middle`` and ``mode_switch_last`` in ``make test`` on the full build, each in both directions. The lite build has no RS mode and skips them.
    * - 8
      - A 1,000-bit burst sent hundreds of flips to a few half-words and
        hundreds of crossing updates to three entries.

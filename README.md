@@ -111,7 +111,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Coverage | 90% of lines and branches, every cover point | 90.9% of lines (2,116 of 2,329) and 93.6% of branches (1,199 of 1,281) merged over the unit benches and both builds in the final `.ci/run` of this tree (commit 6f449dc, eight cores); 56 of 58 cover points hit, and the other two are listed as known gaps: `c_veto_block_row`, proved unreachable, and `c_lost_slip` of the deskew unit, argued unreachable from an assertion and a bounded proof but not proved as a whole (`dv/cover/known_gaps.txt`). The arrival unit's segment syndrome unit computes its tables in functions that run only at elaboration, and their lines and branches count as never run (`dsn_sc_seg_syndrome.sv`); they are not excluded | `make coverage` |
 | Formal | invariants proved at small size | 31 proofs and 2 simulation runs of their concurrent forms, all passed in the final `.ci/run` of this tree (655 s wall, 1,857 s of processor time, eight cores shared with the other steps). The three invariants are proved link by link at the formal size against shared border checkers: the arrival unit, the store, the decoder, the result stage and the crossing-update router (at a buffer of 4 groups) unbounded, the window order bounded to step 15, the lane FIFO and lane reassembly bounded (16 and 14 steps). What is not proved is listed under Formal proof of the decode core in the known issues. `test-rxpath` runs the whole receive decode path at the formal size in both simulators with every border checker and a shadow of the window bits | `make formal`, `make test` (`test-rxpath`) |
 | Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this tree (1,641 s wall, 3,119 s of processor time). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. The deskew unit has no rows yet (known issue) | `make mutants` |
-| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this tree (commit 6f449dc, a clean clone with an empty HOME, `CI_JOBS` from all eight cores of an otherwise idle machine, whose load was that of the run's own eight slots, about 8) passed in 1,646 s (27 minutes) with 12,483 s of processor time: lint and elaboration 150 s wall (267 s), proofs 655 s (1,857 s), tests 1,458 s (7,233 s), mutant table 1,640 s (3,122 s), coverage 4 s. The run before it, on commit 2acbb2a with the same steps and 151 top-level tests, took 1,636 s and 12,549 s. No run on two cores was made on this tree; at this processor time two cores need at least 104 minutes. For that case `post_fec_4.5e-3` runs in CI on the full build only, and `latency_periodic`, `latency_random`, `mode_switch_middle`, `mode_switch_last` and `tx_multiframe` of the full build are in its long set (`make test-top-long`) | `.ci/run` |
+| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this tree (commit 6f449dc, a clean clone with an empty HOME, `CI_JOBS` from all eight cores of an otherwise idle machine, whose load was that of the run's own eight slots, about 8) passed in 1,646 s (27 minutes) with 12,483 s of processor time: lint and elaboration 150 s wall (267 s), proofs 655 s (1,857 s), tests 1,458 s (7,233 s), mutant table 1,640 s (3,122 s), coverage 4 s. The run before it, on commit 2acbb2a with the same steps and 151 top-level tests, took 1,636 s and 12,549 s. No run on two cores was made on this tree; at this processor time two cores need at least 104 minutes. For that case `post_fec_4.5e-3` runs in CI on the full build only, and `latency_periodic`, `latency_random` and `tx_multiframe` of the full build are in its long set (`make test-top-long`). `mode_switch_middle` and `mode_switch_last` run in CI on the full build (the lite build has no RS mode and skips them); they joined the CI set after that run and were timed alone with coverage counters at 166 s and 169 s (144 s and 146 s of processor time, load 6 to 10) | `.ci/run` |
 | Flush in mid-period | the words of every block that a flush releases flagged unprotected, and their data within the flush rule of the specification | When a flush cuts a decode period short, the design lands only part of that period's flips, while the model applies them all at the period start. The flips that have landed now stay and the rest are dropped. The words of the blocks that the flush releases are flagged unprotected, and each of their bits keeps its value at the start of the cut period unless the period flips it, in which case it may hold either value. The payload count of such a frame is free under the same rule, and `CORR_ONES` and `CORR_ZEROS` lie between the counts without and with the period's flips. The model gives the start state, the flipped bits and both counter bounds, and the testbench holds those words to the rule and every other word to the model exactly. `mf_jump_seed23`, `lof_half_decoded_window_seed41` and `reset_tx_traffic_seed41` now pass on both builds (`make test-top-long`, and `reset_tx_traffic_seed41` also in `make test`). On the lite build 71 words of `mf_jump_seed23` and 80 of `lof_half_decoded_window_seed41` are held to the rule, and 9 and 46 of them differ from the model's data within it, the words that failed before. `make tb-flush-faults` applies three deliberate checker faults to a copy of the tree (a bit outside the rule, a lost unprotected flag, a word lost after the stream is taken up again) and requires `reset_tx_traffic_seed41` to fail on each. | `make test` (`reset_tx_traffic_seed41`), `make test-top-long` (`mf_jump_seed23`, `lof_half_decoded_window_seed41`), `make tb-flush-faults` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
@@ -143,4 +143,5 @@ runner fails on any other failure and on a listed test that passes.
 | Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` (long set) fails on the lite build: all 11,361 client words match the model and no payload error falls between the warm-up and the last five blocks, but the run ends with LOF still set, no multiframe lock and overruns counted (`dv/tb/known_issues.txt`). Its cause is not known yet, and the full build was not run. |
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
 | Receive aligner LOF clear | Found by reading: the one-lane receive aligner clears LOF one frame earlier than the specification's wording of the hysteresis. No test reads LOF in that frame, and it predates four-lane mode. The lane aligners follow the specification. |
+| Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
