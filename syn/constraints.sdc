@@ -11,7 +11,19 @@ set_clock_uncertainty -setup 60 [get_clocks clk]
 # clock-to-output at that corner is about 30 ps.
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+# Synthesis returns the design as an object and the router as a name
+set unit [current_design]
+if {![regexp {^\w+$} $unit]} {
+  set unit [get_name $unit]
+}
+
+# In a unit rst_n is a synchronized reset (rx_rst_n, tx_rst_n or sys_rst_n at the top),
+# released by a register of the synchronizer, so it takes the budget of a data input.
+# Only the top's own rst_n is asynchronous and has none.
+set data_inputs [all_inputs -no_clocks]
+if {$unit eq "dsn_fec"} {
+  set data_inputs [delete_from_list $data_inputs [get_ports rst_n]]
+}
 
 # Port budgets: a third of the cycle outside. Outputs are counted from the clock
 # port, as before.
@@ -54,12 +66,7 @@ if {[llength $neighbour_clock_pin] > 0} {
 # Border nets
 #
 # Every unit takes the common budgets above at every port. What a unit alone cannot see of a
-# border net is its load and slew at the whole top, which we model where they are large. The
-# synthesis tool returns the design as an object and the router as a name.
-set unit [current_design]
-if {![regexp {^\w+$} $unit]} {
-  set unit [get_name $unit]
-}
+# border net is its load and slew at the whole top, which we model where they are large.
 
 switch -- $unit {
   dsn_window_scheduler -
@@ -83,9 +90,12 @@ switch -- $unit {
   }
 }
 
-# The reset is asserted asynchronously and released through the reset synchronizers,
-# so only the synchronized copies are timed.
-set_false_path -from [get_ports rst_n]
+# The top's rst_n is asserted asynchronously and reaches the logic only through the
+# reset synchronizers, whose outputs are timed into the flops they reset. Its own release
+# is the synchronizers' job, so it is not timed.
+if {$unit eq "dsn_fec"} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # The test mode input is static in operation and only holds the clock gates open.
 # Units laid out alone have no such port, so the exception is only set where it exists.

@@ -55,14 +55,64 @@ foreach corner $::env(CORNERS) {
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
 
+# Recovery and removal at the asynchronous resets. The timer must have them enabled, and
+# its worst slack must already count them, so the line above covers them too.
+puts "layout_checks recovery_removal_enabled $::sta_recovery_removal_checks_enabled"
+set async_pins [all_registers -async_pins]
+puts "layout_checks async_pins [llength $async_pins]"
+
+proc async_slack {async_pins delay corner} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -to $async_pins \
+    -group_path_count [llength $async_pins] -endpoint_path_count 1]
+  set worst {}
+  set total 0.0
+  set failing 0
+  foreach path_end $ends {
+    set slack [get_property $path_end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+      incr failing
+    }
+  }
+  return [list [llength $ends] $worst $total $failing]
+}
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    if {[llength $async_pins] == 0} {
+      puts "layout_checks corner $corner ${check}_untimed"
+      continue
+    }
+    lassign [async_slack $async_pins $delay $corner] timed worst total failing
+    if {$timed == 0} {
+      puts "layout_checks corner $corner ${check}_untimed"
+      continue
+    }
+    puts [format "layout_checks corner %s %s_ws %.2f %s_tns %.2f timed %d failing %d" \
+      $corner $check $worst $check $total $timed $failing]
+    if {$worst < [worst_slack -$delay -corner $corner] - 0.01} {
+      puts "layout_checks corner $corner ${check}_outside_worst_slack"
+    }
+  }
+}
+
 # Worst endpoints of each corner
 foreach corner $::env(CORNERS) {
   puts "layout_checks paths $corner setup"
   report_checks -path_delay max -corner $corner -group_path_count 5 -format end
   puts "layout_checks paths $corner hold"
   report_checks -path_delay min -corner $corner -group_path_count 5 -format end
+  puts "layout_checks paths $corner recovery"
+  report_checks -path_delay max -corner $corner -to $async_pins -group_path_count 5 -format end
+  puts "layout_checks paths $corner removal"
+  report_checks -path_delay min -corner $corner -to $async_pins -group_path_count 5 -format end
 }
 report_checks -path_delay max -corner WC -group_path_count 1
 report_checks -path_delay min -corner BC -group_path_count 1
+report_checks -path_delay max -corner WC -to $async_pins -group_path_count 1
+report_checks -path_delay min -corner BC -to $async_pins -group_path_count 1
 report_clock_skew -corner BC
 puts "layout_checks done"

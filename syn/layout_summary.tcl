@@ -10,9 +10,15 @@ if {$logs_dir eq "" || [llength $units] == 0} {
   exit 2
 }
 
+# A figure is a plain decimal number, so that nan or inf is never read as a slack
+proc is_number {text} {
+  return [regexp {^-?[0-9]+(\.[0-9]+)?$} $text]
+}
+
 set failed 0
-puts [format "%-24s %9s %9s %5s %19s %19s  %s" unit cells unrouted drc \
-  "setup WC/BC (ps)" "hold WC/BC (ps)" result]
+set row "%-24s %9s %9s %5s %19s %19s %19s %19s  %s"
+puts [format $row unit cells unrouted drc "setup WC/BC (ps)" "hold WC/BC (ps)" \
+  "recovery WC/BC (ps)" "removal WC/BC (ps)" result]
 
 foreach unit $units {
   set log [file join $logs_dir $unit base layout_checks.log]
@@ -21,10 +27,13 @@ foreach unit $units {
   set figure(cells) -
   set figure(unrouted) -
   set figure(drc) -
+  set checks {setup hold recovery removal}
   foreach corner {WC BC} {
-    set figure(setup,$corner) -
-    set figure(hold,$corner) -
+    foreach check $checks {
+      set figure($check,$corner) -
+    }
   }
+  set enabled -
   set done 0
 
   if {![file exists $log]} {
@@ -44,6 +53,13 @@ foreach unit $units {
                    $line -> corner setup hold]} {
         set figure(setup,$corner) $setup
         set figure(hold,$corner) $hold
+      } elseif {[regexp {^layout_checks corner (\w+) (recovery|removal)_ws (\S+) } \
+                   $line -> corner check slack]} {
+        set figure($check,$corner) $slack
+      } elseif {[regexp {^layout_checks corner (\w+) ((recovery|removal)_\w+)$} $line -> corner what]} {
+        lappend misses "$what $corner"
+      } elseif {[regexp {^layout_checks recovery_removal_enabled (\S+)$} $line -> value]} {
+        set enabled $value
       } elseif {$line eq "layout_checks done"} {
         set done 1
       }
@@ -51,11 +67,19 @@ foreach unit $units {
     close $handle
   }
 
-  foreach name {cells unrouted drc setup,WC setup,BC hold,WC hold,BC} {
+  if {[file exists $log] && $enabled ne "1"} {
+    lappend misses "recovery and removal checks not enabled ($enabled)"
+  }
+  set slacks {}
+  foreach check $checks {
+    lappend slacks $check,WC $check,BC
+  }
+  foreach name [list cells unrouted drc {*}$slacks] {
+    set label [string map {, " "} $name]
     if {$figure($name) eq "-"} {
-      lappend misses "no $name"
-    } elseif {![string is double -strict $figure($name)]} {
-      lappend misses "$name unread ($figure($name))"
+      lappend misses "no $label"
+    } elseif {![is_number $figure($name)]} {
+      lappend misses "$label unread ($figure($name))"
     }
   }
   if {[file exists $log] && !$done} {
@@ -67,8 +91,8 @@ foreach unit $units {
   if {[string is integer -strict $figure(drc)] && $figure(drc) > 0} {
     lappend misses "router DRC"
   }
-  foreach name {setup,WC setup,BC hold,WC hold,BC} {
-    if {[string is double -strict $figure($name)] && $figure($name) < 0} {
+  foreach name $slacks {
+    if {[is_number $figure($name)] && $figure($name) < 0} {
       lappend misses "negative [string map {, " "} $name]"
     }
   }
@@ -79,9 +103,11 @@ foreach unit $units {
   } else {
     set result pass
   }
-  puts [format "%-24s %9s %9s %5s %19s %19s  %s" $unit $figure(cells) $figure(unrouted) \
-    $figure(drc) "$figure(setup,WC) / $figure(setup,BC)" "$figure(hold,WC) / $figure(hold,BC)" \
-    $result]
+  set columns {}
+  foreach check $checks {
+    lappend columns "$figure($check,WC) / $figure($check,BC)"
+  }
+  puts [format $row $unit $figure(cells) $figure(unrouted) $figure(drc) {*}$columns $result]
 }
 
 exit $failed
