@@ -3,8 +3,7 @@
 #
 # GLUE is the netlist of the top with the units as black boxes, and UNIT_LIST a file that
 # names one unit netlist a line. The design is linked as written, so nothing is built
-# again, and timed as one with the wires of the estimate. Recovery at asynchronous
-# resets is reported first and then left out.
+# again, and timed as one with the wires of the estimate, the reset nets taken as ideal.
 
 lassign $argv top sdc_file out_dir glue_netlist unit_list threads
 
@@ -45,13 +44,17 @@ read_verilog {*}$netlists
 link_design -as_written $top
 read_sdc $sdc_file
 
-# The synchronized resets reach their registers by nets that are buffered only in
-# layout, as the clock is, so their recovery checks are shown apart here and left out
-# of the figures below, which time data pins and outputs.
+# The synchronized resets reach their registers by nets that only layout buffers, as it
+# does the clock. Unbuffered, one synchronizer drives a whole unit's registers and misses
+# recovery by tens of nanoseconds, so those nets are ideal here. Recovery is still timed
+# from every synchronizer into the registers it resets, and counts in the figures below.
+set reset_nets [get_nets -of_objects [all_registers -async_pins]]
+puts "reset nets taken as ideal: [llength $reset_nets]"
+set_ideal_network $reset_nets
+
 puts "==== recovery"
 report_checks -to [all_registers -async_pins] -format end
 report_checks -to [all_registers -async_pins] -path_count 1
-set_false_path -to [all_registers -async_pins]
 
 puts "==== results"
 report_results
