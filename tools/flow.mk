@@ -190,7 +190,7 @@ pnr-only:
 	@if [ "$(PNR_STAGE)" = finish ]; then $(MAKE) --no-print-directory pnr-checks; fi
 
 # Fails on a missing figure, an unrouted net, a router DRC violation or a
-# negative slack at either corner
+# negative setup, hold, recovery or removal slack at either corner
 pnr-checks:
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc run \
 	  RUN_SCRIPT=$(abspath syn/layout_checks.tcl) RUN_LOG_NAME_STEM=layout_checks > /dev/null
