@@ -61,13 +61,28 @@ puts "layout_checks recovery_removal_enabled $::sta_recovery_removal_checks_enab
 set async_pins [all_registers -async_pins]
 puts "layout_checks async_pins [llength $async_pins]"
 
+# A pin held by a tie cell is constant and has no check. Every other one must be timed.
+set tied 0
+foreach pin $async_pins {
+  set drivers [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin] \
+    -filter "direction == output"]
+  if {[llength $drivers] == 1 &&
+      [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
+    incr tied
+  }
+}
+set live [expr {[llength $async_pins] - $tied}]
+puts "layout_checks async_pins_tied $tied"
+
 proc async_slack {async_pins delay corner} {
   set ends [find_timing_paths -path_delay $delay -corner $corner -to $async_pins \
     -group_path_count [llength $async_pins] -endpoint_path_count 1]
   set worst {}
   set total 0.0
   set failing 0
+  set endpoints [dict create]
   foreach path_end $ends {
+    dict set endpoints [get_full_name [get_property $path_end endpoint]] 1
     set slack [get_property $path_end slack]
     if {$worst eq "" || $slack < $worst} {
       set worst $slack
@@ -77,12 +92,12 @@ proc async_slack {async_pins delay corner} {
       incr failing
     }
   }
-  return [list [llength $ends] $worst $total $failing]
+  return [list [dict size $endpoints] $worst $total $failing]
 }
 
 foreach corner $::env(CORNERS) {
   foreach {check delay} {recovery max removal min} {
-    if {[llength $async_pins] == 0} {
+    if {$live == 0} {
       puts "layout_checks corner $corner ${check}_untimed"
       continue
     }
@@ -93,6 +108,9 @@ foreach corner $::env(CORNERS) {
     }
     puts [format "layout_checks corner %s %s_ws %.2f %s_tns %.2f timed %d failing %d" \
       $corner $check $worst $check $total $timed $failing]
+    if {$timed < $live} {
+      puts "layout_checks corner $corner ${check}_pins_untimed [expr {$live - $timed}]"
+    }
     if {$worst < [worst_slack -$delay -corner $corner] - 0.01} {
       puts "layout_checks corner $corner ${check}_outside_worst_slack"
     }

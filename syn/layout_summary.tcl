@@ -56,8 +56,9 @@ foreach unit $units {
       } elseif {[regexp {^layout_checks corner (\w+) (recovery|removal)_ws (\S+) } \
                    $line -> corner check slack]} {
         set figure($check,$corner) $slack
-      } elseif {[regexp {^layout_checks corner (\w+) ((recovery|removal)_\w+)$} $line -> corner what]} {
-        lappend misses "$what $corner"
+      } elseif {[regexp {^layout_checks corner (\w+) ((recovery|removal)_\w+)( \d+)?$} \
+                   $line -> corner what - count]} {
+        lappend misses "[string map {_ " "} $what]$count $corner"
       } elseif {[regexp {^layout_checks recovery_removal_enabled (\S+)$} $line -> value]} {
         set enabled $value
       } elseif {$line eq "layout_checks done"} {
