@@ -32,9 +32,18 @@ register's clock as ideal, so its figures do not change. When a unit is built
 alone its outputs take the same budgets as at the top, which is pessimistic
 where the neighbour captures the port with a register.
 
-There are two exceptions. ``rst_n`` is a false path, because it is asserted
-asynchronously and reaches the logic only through the reset synchronizers,
-whose outputs are timed. ``test_mode_i`` is a false path because it is static
+Every unit takes its reset on a port named ``rst_n``, but what arrives there
+is one of the top's synchronized resets (``sys_rst_n``, ``tx_rst_n`` or
+``rx_rst_n``), which the last register of a reset synchronizer releases. In a
+unit run ``rst_n`` therefore takes the budgets of a data input (1,031 ps
+maximum and 30 ps minimum, from the same register clock pin), and layout
+times recovery and removal at every register that it resets. Only the top's
+own ``rst_n`` is asserted asynchronously. It reaches the logic only through
+the synchronizers, so when the design is ``dsn_fec`` it has no input delay
+and is a false path. The synchronizers' outputs are timed into the registers
+they reset.
+
+The other exception is ``test_mode_i``, a false path because it is static
 in operation and only holds the clock gates open. Units laid out alone have
 no ``test_mode_i``, so that exception is set only where the port exists.
 
@@ -174,11 +183,30 @@ Two scripts in ``syn/`` extend the flow with OpenROAD commands only.
 limit, because wide register-to-register copies can miss hold at the fast
 corner and the flow's own repair stops at its limit. ``layout_checks.tcl``
 counts cells, signal nets without wires and the entries of the router's DRC
-report, and reports worst setup and hold slack at each corner. A third,
+report, and reports worst setup and hold slack at each corner. On lines of
+their own it gives the worst and total recovery and removal slack at each
+corner, over the paths that end at the registers' asynchronous pins, with
+the number of pins that are timed. The flops of ASAP7 have both a set and a
+reset pin, and the one that a flop does not use is held by a tie cell and
+has no check. Every other asynchronous pin must be timed, and the script
+prints how many are not. It also prints the timer's switch for
+these checks (``sta_recovery_removal_checks_enabled``, on by default) and
+flags a recovery or removal slack below the corner's worst slack, which
+would mean that the setup and hold figures leave them out. A third,
 ``layout_summary.tcl``, reads those figures for one unit or many and fails on
-an unrouted net, a router DRC violation, a negative slack at either corner, or
-a check log or DRC report that is missing or cut short. ``make pnr`` runs it
-on its unit after a finished layout.
+an unrouted net, a router DRC violation, a negative setup, hold, recovery or
+removal slack at either corner, a slack that is missing or not a number,
+an asynchronous pin that is not timed and not tied, the switch off, or a
+check log or DRC report
+that is missing or cut short. ``make pnr`` runs it on its unit after a
+finished layout.
+
+Synthesis builds no reset tree. ``rst_n`` drives the reset pins directly,
+or through one buffer at the port in the window memory. In layout the
+flow's own repair steps (the port buffers, the repair of slew and
+capacitance, and timing repair) build the tree of ``rst_n`` as they do for
+any large net, so no setting of ``syn/config.mk`` is specific to the reset
+(see Reset timing in layout).
 
 ``make equiv`` proves the routed netlist of ``PNR_UNIT`` (without fill and
 tap cells) equal to its RTL, with registers free to move, and fails on any
@@ -575,12 +603,16 @@ top's own logic drops to 3,096 cells. An earlier lite run, on RTL whose
 window memory still missed by 284 ps, gave 3,099,064 cells and a worst
 slack of -284 ps.
 The slacks time data pins and outputs with the reported-slack model (ideal
-clocks, wires by fan-out). Recovery at the asynchronous resets is reported
-apart and left out of these figures, because the synchronized resets are
-buffered only in layout, as the clock is. Before that buffering a single
-reset net drives every register of a unit, so its recovery slack is
-meaningless here (-62,864 ps on the receive reset). The synthesis tool gives
-no layout estimate for an assembled netlist.
+clocks, wires by fan-out). In these runs recovery at the asynchronous resets
+was reported apart and left out of the figures, because the synchronized
+resets are buffered only in layout, as the clock is. Before that buffering a
+single reset net drives every register of a unit, so its recovery slack is
+meaningless here (-62,864 ps on the receive reset). ``make synth`` now
+takes every net that reaches a reset pin as ideal instead, as it takes the
+clock, so recovery is timed from each synchronizer into the registers it
+resets and counts in the figures, without the delay of the tree. The whole
+top has not been assembled since that change (see What was not run). The
+synthesis tool gives no layout estimate for an assembled netlist.
 
 Synthesis of each unit alone at the slow corner, from ``make synth-units``
 (each line is ``make synth-unit-NAME``). The scheduler and the aligner are
@@ -1003,6 +1035,9 @@ worst slack of +553 ps (``make synth-unit-dsn_rx_deskew``), and its routed
 netlist is proved equal to the RTL by ``make equiv PNR_UNIT=dsn_rx_deskew``.
 
 Cells after layout count standard cells with tap cells and without fill.
+Every layout in the table above was made while ``rst_n`` was a false path in
+every unit, so none of them times recovery or removal. The units laid out
+again with the reset timed are given under Reset timing in layout.
 The arrival unit has 17,595 port bits, and at the usual 40% utilization its
 die edge has room for only 13,128 pins, so ``syn/config.mk`` places it at 20%.
 The scheduler has 26,922 port bits and is placed at 15%.
@@ -1048,6 +1083,169 @@ repair after the clock tree inserted 760 buffers in ``dsn_rx_aligner`` and 15
 in ``dsn_rx_deframer``. Under the earlier constraints, with 60 ps on hold and
 inputs counted from the port, timing repair had added 15,944 and 28,147
 buffers to these two units, most of them for hold.
+
+Reset timing in layout
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``rst_n`` timed as a data input, every unit whose RTL is not changing
+in this round was laid out again alone at its usual size, with
+``make pnr PNR_UNIT=NAME PNR_CORES=2 SYN_THREADS=2``, and its routed netlist
+was proved equal to its RTL with ``make equiv PNR_UNIT=NAME``. Each layout
+synthesizes its unit again first (``make synth-unit-NAME``). Two runs went at
+once, with two threads each, on a machine shared with other work. The
+figures of every column but the last two come from the check log of
+``make pnr`` (``layout_checks.log``), and ``make pnr-summary`` over the
+nine units of this section passes on every line. Every net is routed and the router left no DRC violation in any
+of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - Reset pins timed
+     - ``make pnr``: wall time, peak, load at start / end
+     - ``make equiv``: result, wall time, peak
+   * - ``dsn_err_inserter``
+     - 13,718
+     - +806 / +890
+     - +20 / +14
+     - +1,636 / +1,843
+     - +50 / +30
+     - 522
+     - 3:00, 0.47 GB, 1.4 / 16
+     - proved, 7 s, 0.26 GB
+   * - ``dsn_bch_decoder``
+     - 13,745
+     - +1,542 / +1,913
+     - +24 / +11
+     - +1,917 / +1,977
+     - +27 / +17
+     - 10
+     - 3:03, 0.47 GB, 16 / 18
+     - proved, 1:19, 1.2 GB
+   * - ``dsn_rx_deframer``
+     - 34,523
+     - +922 / +1,483
+     - +16 / +4
+     - +1,783 / +1,912
+     - +16 / +16
+     - 656
+     - 4:04, 0.68 GB, 16 / 17
+     - proved, 2:04, 1.1 GB
+   * - ``dsn_tx_rs_stage``
+     - 45,075
+     - +1,461 / +1,725
+     - +14 / +7
+     - +1,926 / +1,981
+     - +36 / +19
+     - 9
+     - 5:18, 0.87 GB, 19 / 18
+     - proved, 59 s, 0.73 GB
+   * - ``dsn_tx_framer``
+     - 91,932
+     - +538 / +737
+     - +19 / +12
+     - +1,610 / +1,818
+     - +21 / +14
+     - 134
+     - 6:55, 1.5 GB, 17 / 16
+     - proved, 1:11, 1.3 GB
+   * - ``dsn_sc_encoder``
+     - 265,486
+     - +1,268 / +1,678
+     - +16 / +6
+     - +1,295 / +1,678
+     - +240 / +123
+     - 476
+     - 10:53, 3.8 GB, 17 / 3
+     - proved, 3:12, 4.8 GB
+   * - ``dsn_window_memory``
+     - 480,870
+     - +225 / +563
+     - +10 / +10
+     - +783 / +1,419
+     - +347 / +188
+     - 2,650
+     - 37:29, 6.4 GB, 1.0 / 11
+     - proved, 5:59, 6.3 GB
+
+Wall time and peak are those of the whole make call, synthesis and checks
+included. The load is the one-minute load average of ``uptime``, read as
+each run started and ended. The error inserter's end was read 25 s after it
+and the window memory's two minutes before it. Between those readings the
+load stood at 15 to 20 for most of the window memory's run. Its proof ran
+alone afterwards, at a load of 6 to 9. Every ASAP7 flop
+with an asynchronous input has both a set and a reset pin, so the check log
+counts twice as many asynchronous pins as are timed. The other half is held
+by tie cells.
+
+The register file and the receive aligner were laid out once more as trials
+of the reset timing, with
+``make pnr-units PNR_UNITS="dsn_regs dsn_rx_aligner" PNR_CORES=2 SYN_THREADS=2``,
+which ran both layouts and both proofs in 2 min 14 s at a load of 5 to 7,
+with a peak of 1.5 GB. Their RTL will change, so these figures are trials
+only and do not stand for the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (trial)
+     - Cells after layout
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - Reset pins timed
+     - Equivalence
+   * - ``dsn_regs``
+     - 3,513
+     - +680 / +836
+     - +9 / +7
+     - +1,867 / +1,951
+     - +36 / +22
+     - 604
+     - proved
+   * - ``dsn_rx_aligner``
+     - 26,523
+     - +1,050 / +1,776
+     - +15 / +4
+     - +1,504 / +1,776
+     - +93 / +47
+     - 716
+     - proved
+
+No unit needed a layout setting for its reset. The flow's own repair
+builds each tree from the slew repair after placement (``load_slew``
+buffers) and timing repair (``rebuffer`` buffers), behind a port buffer in
+the smaller units. In the error inserter that is 19 buffers, at most five
+deep, for 522 pins, and in the window memory 252 buffers for 2,650 pins
+spread over a die at 25% utilization, up to 27 deep.
+Its worst recovery path at the slow corner leaves ``rst_n`` at 1,669 ps
+(the budget of 1,031 ps after a clock insertion delay of 638 ps at the
+reference register) and reaches a reset pin of ``u_rmw.stage_valid`` at
+2,924 ps, 783 ps before it is required.
+
+Removal is the tight check. At the fast corner the reset leaves the port
+30 ps after the edge at the reference register and must reach each flop
+after that flop's own clock edge, plus its removal time (about 24 ps) and
+the hold uncertainty of 20 ps. A short branch of the tree and a late leaf
+of the clock tree leave little, as in the deframer (+16 ps) and the framer
+(+14 ps). Where a unit's worst hold slack equals its removal slack, as in
+the deframer at the slow corner, the worst hold endpoint is a reset pin.
+
+The window memory's synthesis in that run (``make synth-unit-dsn_window_memory``,
+378,742 cells) is the first of its RTL since the rewrite for the formal
+size, and its reported slack misses by 203 ps on ``arrival_ahead_i`` into
+``u_rmw.used`` (see Failing paths), with the layout estimate at +13 ps.
+The same synthesis with the constraints from before this change, in which
+``rst_n`` was a false path, gives the same cells and slack, so the reset
+timing does not cause it. The layout of that netlist meets setup with
++225 ps at the slow corner.
 
 Failing paths
 -------------
@@ -1102,6 +1300,17 @@ the slow corner, of ``make synth`` for the whole top and of
        -175 ps on an earlier RTL, with its room check still to cut), so that
        the update lands no later than now. An input register needs a cycle
        won back elsewhere in the drain.
+   * - ``dsn_window_memory``
+     - ``arrival_ahead_i`` through the macro's free signal to
+       ``g_bank[4].g_half[1].u_rmw.used`` (alone)
+     - -203 on this tree (+295 before the rewrite for the formal size;
+       the layout meets with +225)
+     - The RTL forms each queue count for both values of ``free_i`` and
+       lets the free signal pick one at the register, but in this netlist
+       the free signal (509 loads on one buffer) selects the pop count ahead
+       of a single adder chain into ``used``. We propose to keep the two
+       sums apart as signals of their own, so that only the select is late,
+       and to check in the netlist that they stay apart.
 
 The router's path from ``u_route.level_q`` to ``u_route.upd_q``, which missed
 by 150 ps at the top and by 604 ps from ``resp_i`` alone, was closed by a
@@ -1786,9 +1995,17 @@ What was not run
   misses on ``upd_i`` in the reported slack, and a layout of about 800,000
   cells was not tried in the time and memory we had.
 - ``make pnr-units`` was not run over its whole list on this tree. Only the
-  two formal-size units went through it, and the other eleven figures are
-  those of the runs above. The window memory alone needs about 45 minutes
-  and a peak of 6.5 GB.
+  two formal-size units went through it, and later the register file and
+  the aligner as trials of the reset timing. The other figures are those of
+  single runs of ``make pnr``. The window memory alone needs 37 to 45
+  minutes and a peak of 6.5 GB.
+- With the reset timed, only the seven units of Reset timing in layout and
+  the two trials there were laid out again. The layouts of the deskew unit,
+  the receive RS stage, the arrival unit and the two formal-size units in
+  the results table were made while ``rst_n`` was a false path, and their
+  recovery and removal are not known. ``make synth`` was not run with the
+  reset nets taken as ideal, so recovery from the reset synchronizers at
+  the whole top has not been timed.
 - The arrival unit carries the far side of the scheduler's ``col_load_i``
   budget (``col_load_o`` must arrive within 709 ps) but was not laid out
   again with it. Its synthesis with that budget
