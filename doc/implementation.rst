@@ -2005,7 +2005,12 @@ What was not run
   the results table were made while ``rst_n`` was a false path, and their
   recovery and removal are not known. ``make synth`` was not run with the
   reset nets taken as ideal, so recovery from the reset synchronizers at
-  the whole top has not been timed.
+  the whole top has not been timed. The assembly script's ideal reset nets
+  were tried only on a small assembled netlist, one register driving
+  ``rst_n`` of the error inserter's unit netlist. There the recovery from
+  that register into the unit's 522 reset pins went from -2,002 ps
+  (unbuffered, with a slew of 8 ns) to +2,985 ps, with the net taken as
+  ideal across the unit border.
 - The arrival unit carries the far side of the scheduler's ``col_load_i``
   budget (``col_load_o`` must arrive within 709 ps) but was not laid out
   again with it. Its synthesis with that budget
