@@ -190,7 +190,7 @@ pnr-only:
 	@if [ "$(PNR_STAGE)" = finish ]; then $(MAKE) --no-print-directory pnr-checks; fi
 
 # Fails on a missing figure, an unrouted net, a router DRC violation or a
-# negative slack at either corner
+# negative setup, hold, recovery or removal slack at either corner
 pnr-checks:
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc run \
 	  RUN_SCRIPT=$(abspath syn/layout_checks.tcl) RUN_LOG_NAME_STEM=layout_checks > /dev/null
@@ -202,8 +202,8 @@ pnr-checks:
 # equivalence proof. A unit that fails is recorded and the next one started;
 # the summary at the end fails on any of them.
 PNR_UNITS ?= dsn_regs dsn_err_inserter dsn_bch_decoder dsn_rx_aligner dsn_rx_deframer \
-             dsn_tx_rs_stage dsn_tx_framer dsn_sc_encoder dsn_rx_deskew dsn_rx_rs_stage \
-             dsn_sc_arrival dsn_window_memory dsn_window_scheduler_formal dsn_syndrome_store_formal
+             dsn_syndrome_store_formal dsn_window_scheduler_formal dsn_tx_rs_stage dsn_rx_deskew \
+             dsn_tx_framer dsn_sc_encoder dsn_rx_rs_stage dsn_sc_arrival dsn_window_memory
 
 .PHONY: pnr-units pnr-summary
 
