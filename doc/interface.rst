@@ -992,7 +992,9 @@ Registers
 
 Registers are 32 bits wide at word addresses. Reserved bits read 0 and
 ignore writes. Every access completes with ``pready_o`` high in its access
-phase, so there are no wait states. ``pstrb_i`` masks writes by byte. An
+phase, so there are no wait states. A read returns the value that the
+register holds in the cycle of its setup phase, and a write changes the
+register from the cycle after its access phase on. ``pstrb_i`` masks writes by byte. An
 address outside the map completes with ``pslverr_o`` set and changes
 nothing.
 
@@ -1048,14 +1050,15 @@ nothing.
      - SD_THRESHOLD
      - RW
      - 1024
-     - [19:0] corrected bits per frame time above which a frame counts as
+     - [19:0] ``FRAME_CORR`` value above which a frame start counts as
        degraded. Taken at a frame start.
    * - 0x020
      - SD_FRAMES
      - RW
      - 8
-     - [7:0] degraded frames in a row that raise signal degrade, and good
-       frames in a row that clear it (0 acts as 1). Taken at a frame start.
+     - [7:0] degraded frame starts in a row that raise signal degrade, and
+       good frame starts in a row that clear it (0 acts as 1). Taken at a
+       frame start.
    * - 0x024
      - ERRINS
      - RW
@@ -1122,8 +1125,8 @@ nothing.
      - FRAME_CORR
      - RO
      - 0
-     - Corrected bits in the last complete frame time, the pre-FEC BER
-       estimate
+     - Corrected bits per frame, the pre-FEC BER estimate, see `Corrected
+       bits per frame`_
    * - 0x054
      - OVERRUNS
      - RC
@@ -1224,9 +1227,70 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
 ``irq_o`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
 registered, so it follows the registers by one cycle.
 
-Signal degrade is raised when SD_FRAMES frame times in a row have more than
-SD_THRESHOLD corrected bits, and cleared when SD_FRAMES frame times in a row
-have at most SD_THRESHOLD.
+Corrected bits per frame
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FRAME_CORR`` estimates how many bits of one frame the decoding corrects, so
+that a steady pre-FEC BER reads as a steady value. It is the sum of a
+staircase part and an RS part. Outside a switch between the modes at most
+one of them is nonzero.
+
+The staircase part is taken once a period. A decode period spans about two
+frame times, and its flips land in its first few hundred cycles, so a count
+per frame time would alternate between most of the flips and almost none.
+For the period that starts at *s*, the staircase part becomes half the
+number of its flips, rounded down, and ``FRAME_CORR`` shows the new value
+from cycle *s* + T_SCHED + 16 on. That is the cycle from which the counters
+hold every flip of the period and none of the next one. The flips of a
+period are counted as in ``CORR_ONES`` and ``CORR_ZEROS``, so two flips of
+one bit count twice. A period with no live set, for instance every period in
+RS mode once the last staircase blocks are frozen, sets the staircase part
+to 0. For example, at one word a cycle and a BER of 1.5 × 10\ :sup:`-3`, a
+block holds about 390 errors and ``FRAME_CORR`` reads about 195 once the
+decoding has caught up.
+
+The RS part is taken at each frame start. It becomes the number of bits
+that RS corrections changed in the frame time that ends there. A correction
+falls into the frame time in which the RS decoder hands it to the window
+memory, after the last word of its frame row has arrived and before any word
+of that row departs. The exact cycle of that hand-off is the design's, so a
+row that is decoded near a frame start can fall into either frame time, and
+a model can check the RS part only within these bounds. In staircase mode no
+RS row is decoded and the RS part is 0.
+
+Every other change of ``FRAME_CORR`` follows from these rules:
+
+* While no period starts (a line stop, out of multiframe lock), the
+  staircase part keeps its last value. A line stop brings no frame start
+  either, so signal degrade is not judged until the line resumes.
+* A flush sets the staircase part to 0, and no period that started before
+  the flush updates it, because the flush may have cut that period short.
+* A switch between the modes needs no rule of its own. The staircase blocks
+  that remain after a switch to RS are still decoded, so for a few periods
+  both parts can be nonzero.
+* While ``CTRL.RX_RESET`` is 1 both parts are 0, and no period that started
+  before the receive reset updates the staircase part. ``FRAME_CORR`` reads 0
+  from the second cycle after the access phase of the write that sets the
+  bit.
+
+A frame start or a flush that is carried by a word arriving in cycle *a*
+changes ``FRAME_CORR`` from cycle *a* + 9 on, and a flush applies before
+the frame start that it travels with.
+
+Signal degrade is judged at every frame start, which is the arrival of every
+frame-aligned word with word index 0, in frame or out of frame and in lock
+or not. The judgement uses the value that ``FRAME_CORR`` holds from cycle
+*a* + 9 on, including a period update that takes effect in that same cycle.
+The frame start is degraded when that value is above ``SD_THRESHOLD``.
+Signal degrade is raised at the ``SD_FRAMES``-th degraded frame start in a
+row and cleared at the ``SD_FRAMES``-th good frame start in a row, and
+``STATUS.SD`` and the interrupt cause change from cycle *a* + 9 on. The
+judgement uses ``SD_THRESHOLD`` and ``SD_FRAMES`` as they hold in cycle *a*
++ 8, which is when they are taken, so a write whose access phase falls in
+that cycle applies from the next frame start on. For example, with
+``SD_FRAMES`` at 8 and a steady BER whose ``FRAME_CORR`` lies above
+``SD_THRESHOLD``, signal degrade is raised at the eighth frame start after the
+decoding has caught up.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
