@@ -584,6 +584,21 @@ frame. Multiframe lock and the receive mode are kept until the flush. The
 aligner's LOF counts the words that the deskew unit delivers, so it does not
 advance while the deskew unit is not locked.
 
+**Positions that do not decode, four lanes.** An image of a mark can be placed
+in a lane just as an image of the FAS in one-lane mode, and the receive aligner
+cannot move off it, because it finds the FAS at a fixed bit offset of the words
+that the deskew unit joins. The receive aligner therefore keeps the count of
+`Alignment`_ as in one-lane mode, but when the count reaches 4 it sends the
+lanes away instead of leaving by itself. Every lane aligner that is in frame
+goes out of frame at the first mark of its held position that completes
+after the fourth failure has been counted, as after a fifth bad mark, and its
+search starts with the first bit after that mark. The deskew unit drops its
+lock with the lane OOF cause and raises ``DESKEW_LOST``, and that forces the
+receive aligner out of frame, which counts in ``OOF_EVENTS``. A lane that held
+its true mark confirms the same position one lane frame later, and a lane
+that held an image slips to the true mark, which follows within one lane
+frame. The deskew unit then starts again from step 1.
+
 For example, when the four lanes are in frame at a skew of 10 words and the
 last word of physical lane 0 is at position 40, the start position is 105. Word 0 of the next frame is
 read 150 words later, the copies of that frame are compared at its word 191,
@@ -627,6 +642,57 @@ counts from arrivals. In four-lane mode the arrival is D_DESKEW = 7 cycles
 after the cycle in which the last lane word that holds any bit of the word
 has been taken, over all four lanes. D_DESKEW is readable in
 ``LANE_MODE.DELAY``.
+
+**Positions that do not decode.** The scrambler is additive and frame
+synchronous, so a client can choose payload words that carry an exact image of
+the FAS at a fixed place in every frame, followed by a byte that counts like
+the MFAS. An aligner in frame on such an image never sees a bad FAS. We
+therefore also leave a position whose frames do not decode, by counting the
+results of the decoding.
+
+* A decoded staircase block fails when 448 or more of the 510 components of
+  its row set are nonzero when it freezes, whether it is protected or not. It
+  passes otherwise.
+* An RS frame fails when all four of its rows were decoded and all 64 of
+  their codewords are uncorrectable. It passes when all four rows were
+  decoded and at least one codeword is not uncorrectable.
+* Blocks that are not decoded and frames with a row that was not decoded
+  neither fail nor pass.
+
+The aligner counts failures in a row, and a pass sets the count back to 0. The
+count is 0 while the aligner is out of frame, and every flush sets it back to
+0. When the count reaches 4, the aligner goes out of frame at the next FAS of
+the position it holds. This is an entry into OOF like the one after a fifth
+bad FAS: it is counted in ``OOF_EVENTS`` and raises ``IRQ_STATUS`` bit 0, the
+aligner keeps the position and keeps delivering with it, and LOF is raised if
+OOF lasts 16 frame times. The search, however, starts with the first bit after
+that FAS, so the next candidate is the first exact FAS that follows it. The
+true FAS lies within one frame of bits after the image, so it is found next
+and confirmed one frame later, and the new position flushes the window. If the
+search confirms the held position again instead, OOF ends with no flush and
+the count starts again.
+
+The result of a block is counted at most 32 cycles after the block freezes,
+and the result of an RS frame at most 600 cycles after the arrival of the last
+word of its row 3. The aligner goes out of frame at the first word 0 of the
+held position that arrives after the fourth failure has been counted. A word 0
+that arrives within these bounds may or may not be the one, so a model can
+place the frame start only that far. In four-lane mode the aligner does not
+leave by itself, and the lane aligners act instead (see `Four-lane line`_).
+
+We chose 4 with the reference model at a pre-FEC BER of 4.5 × 10\ :sup:`-3`.
+There a block freezes with almost every component of its row set zero once
+the decoding has caught up. Only the first decoded block after a lock or a
+flush fails, because the column half of its components holds the errors of a
+block that is never decoded, and the next block is far below 448. On bits
+that are not the far end's frames, random decodes still bring a few percent
+of the row components to zero, which is why a block fails at 448 and not only
+when every row is nonzero. The RS code is weaker, and at the operating point
+about half the codewords of true data can be uncorrectable, so an RS frame
+fails only when all 64 are. A codeword of random bytes is uncorrectable with
+a probability close to 1. Note that nothing is decoded while the receive mode is unknown
+(see `Modes`_), so after a lock by vote on an image the count starts at the
+first multiframe boundary.
 
 Modes
 ~~~~~
@@ -1318,6 +1384,10 @@ Requests that meet
      - Cannot happen: the freeze rule lands every flip before the departure
    * - ``TX_RESET`` and ``RX_RESET`` written together
      - Both datapaths are reset
+   * - The frame start at which the aligner leaves a position that does not
+       decode brings the fifth bad FAS
+     - One entry into OOF, and the search starts with the first bit after
+       that FAS
 
 Formal-size configuration
 -------------------------
