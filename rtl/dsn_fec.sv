@@ -294,6 +294,7 @@ module dsn_fec
   logic       [             9:0] uncorr_rows;
   logic                          overrun_event;
   logic                          dec_active;
+  logic                          period_start;
 
   dsn_sc_arrival #(
       .CFG(CFG),
@@ -329,7 +330,8 @@ module dsn_fec
       .flags_o(sc_flags),
       .uncorr_rows_o(uncorr_rows),
       .overrun_o(overrun_event),
-      .dec_active_o(dec_active)
+      .dec_active_o(dec_active),
+      .period_start_o(period_start)
   );
 
   // RS decoder
@@ -410,6 +412,19 @@ module dsn_fec
       .tuser_o(rx_client_tuser_o)
   );
 
+  // Flips handed to the window memory, by decoder
+  logic [5:0] sc_flips;
+  logic [5:0] rs_flips;
+
+  always_comb begin
+    sc_flips = '0;
+    rs_flips = '0;
+    for (int f = 0; f < FLIP_GROUP; f++) begin
+      sc_flips += 6'(sc_flip_valid && sc_flip_ready && sc_flip[f].valid);
+      rs_flips += 6'(rs_flip_valid && rs_flip_ready && rs_flip[f].valid);
+    end
+  end
+
   // Monitor events
   always_comb begin
     events                = '0;
@@ -424,6 +439,10 @@ module dsn_fec
     events.mf_lost_event  = mf_lost_event;
     events.rx_mode_event  = rx_mode_event;
     events.frame_event    = rx_word.valid && (rx_word.word_index == '0);
+    events.flush_event    = rx_word.valid && rx_word.flush;
+    events.period_event   = period_start;
+    events.sc_flips       = sc_flips;
+    events.rs_flips       = rs_flips;
     events.flips          = flip_count;
     events.uncorr_rows    = uncorr_rows;
     events.uncorr_cw      = uncorr_cw;

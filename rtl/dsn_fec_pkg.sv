@@ -539,6 +539,10 @@ package dsn_fec_pkg;
     logic        mf_lost_event;
     logic        rx_mode_event;
     logic        frame_event;     // frame start at the window input
+    logic        flush_event;     // window flush at the window input
+    logic        period_event;    // decode period start, from the scheduler
+    logic [5:0]  sc_flips;        // staircase flips handed to the window memory
+    logic [5:0]  rs_flips;        // RS corrections handed to the window memory
     flip_count_t flips;           // committed data flips
     logic [9:0]  uncorr_rows;     // rows flagged at a freeze
     logic [4:0]  uncorr_cw;       // RS codewords found uncorrectable

@@ -1,7 +1,8 @@
-// Performance monitor: saturating event counters, corrected bits per frame time and the
+// Performance monitor: saturating event counters, corrected bits per frame and the
 // signal-degrade state. A clear in the cycle a counter counts leaves that cycle's count.
-// The degrade threshold and frame count are taken at each frame start and apply to
-// the frame time that starts there.
+// FRAME_CORR is half the staircase flips of the last decode period plus the RS corrections
+// of the last frame time. Signal degrade is judged at every frame start on that value, with
+// the threshold and frame count taken at the same frame start.
 module dsn_perf_monitor (
     input logic clk,
     // Assertions sample rst_n in disable iff, which Verilator counts as a synchronous use
@@ -11,6 +12,8 @@ module dsn_perf_monitor (
     input dsn_fec_pkg::dsn_event_t events_i,
     input logic [19:0] sd_threshold_i,
     input logic [7:0] sd_frames_i,
+    // Receive datapath held in reset by CTRL.RX_RESET
+    input logic rx_reset_i,
     // The FRAME_CORR slot is read-only and never cleared
     // verilator lint_off UNUSEDSIGNAL
     input logic [dsn_regs_pkg::COUNTER_SLOTS-1:0] clear_i,
@@ -24,7 +27,6 @@ module dsn_perf_monitor (
   import dsn_regs_pkg::*;
 
   localparam int unsigned INC_W = 10;
-  localparam int unsigned FLIPS_W = 7;
   localparam int unsigned THRESHOLD_W = 20;
   localparam int unsigned RUN_W = 8;
 
@@ -41,7 +43,6 @@ module dsn_perf_monitor (
   logic       [COUNTER_SLOTS-1:0][INC_W-1:0] increment;
   // verilator lint_on UNUSEDSIGNAL
   count_t     [COUNTER_SLOTS-1:0]            counter;
-  logic       [      FLIPS_W-1:0]            flips;
 
   // Events are taken into flops first, which keeps their sources' paths short. Every
   // count and cause is one cycle later than its event. The levels in the register are
@@ -57,8 +58,6 @@ module dsn_perf_monitor (
       events <= events_i;
     end
   end
-
-  assign flips = FLIPS_W'(events.flips.ones) + FLIPS_W'(events.flips.zeros);
 
   // Increments per counter
   always_comb begin
@@ -92,59 +91,146 @@ module dsn_perf_monitor (
     end
   end
 
-  // Corrected bits per frame time
-  count_t                   accumulated;
-  count_t                   frame_corr;
-  logic                     frame_seen;
-  logic                     frame_done;
-  logic                     degraded;
-  logic   [THRESHOLD_W-1:0] threshold;
-  logic   [      RUN_W-1:0] frames_needed;
-  logic   [      RUN_W-1:0] frames_used;
-  logic   [      RUN_W-1:0] run;
-  logic                     sd;
-  logic                     sd_event;
+  // Corrected bits per frame, a staircase part taken once a period and an RS part taken at
+  // each frame start. A period start reaches us PERIOD_DELAY cycles after the arrival of its
+  // start word and a frame start or flush FRAME_DELAY cycles after its word, and the
+  // staircase part changes at s + T_SCHED + 16.
+  localparam int unsigned PERIOD_DELAY = 11;
+  localparam int unsigned FRAME_DELAY = 8;
+  localparam int unsigned PERIOD_WAIT = T_SCHED + 16 - 1 - PERIOD_DELAY;
+  localparam int unsigned WAIT_W = $clog2(PERIOD_WAIT + 1);
+  localparam int unsigned GUARD = PERIOD_DELAY - FRAME_DELAY;
+  localparam int unsigned PERIOD_W = 16;
+  localparam int unsigned PART_W = 20;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accumulated   <= '0;
-      frame_corr    <= '0;
-      frame_seen    <= 1'b0;
-      frame_done    <= 1'b0;
-      degraded      <= 1'b0;
-      threshold     <= THRESHOLD_W'(SD_THRESHOLD_RESET);
-      frames_needed <= RUN_W'(SD_FRAMES_RESET);
-      frames_used   <= RUN_W'(SD_FRAMES_RESET);
+  function automatic logic [PERIOD_W-1:0] add_period(logic [PERIOD_W-1:0] value,
+                                                     logic [5:0] amount);
+    logic [PERIOD_W:0] sum;
+    sum = {1'b0, value} + (PERIOD_W + 1)'(amount);
+    return sum[PERIOD_W] ? '1 : sum[PERIOD_W-1:0];
+  endfunction
+
+  function automatic logic [PART_W-1:0] add_part(logic [PART_W-1:0] value, logic [5:0] amount);
+    logic [PART_W:0] sum;
+    sum = {1'b0, value} + (PART_W + 1)'(amount);
+    return sum[PART_W] ? '1 : sum[PART_W-1:0];
+  endfunction
+
+  logic                  period_pending;
+  logic   [  WAIT_W-1:0] period_wait;
+  logic   [         1:0] guard;
+  logic   [PERIOD_W-1:0] period_flips;
+  logic   [PERIOD_W-1:0] staircase_part;
+  logic   [  PART_W-1:0] rs_flips;
+  logic   [  PART_W-1:0] rs_part;
+  logic   [PERIOD_W-1:0] staircase_next;
+  logic   [  PART_W-1:0] rs_next;
+  logic                  period_taken;
+  logic                  period_update;
+  count_t                frame_corr;
+
+  // A period start that comes within GUARD cycles after a flush belongs to a period that
+  // started before the flush, because it travels longer, so it is dropped too.
+  assign period_taken  = events.period_event && guard == '0 && !events.flush_event;
+  assign period_update = period_pending && period_wait == WAIT_W'(PERIOD_WAIT);
+
+  always_comb begin
+    staircase_next = staircase_part;
+    rs_next        = rs_part;
+    if (rx_reset_i) begin
+      staircase_next = '0;
+      rs_next        = '0;
     end else begin
-      frame_done <= 1'b0;
+      if (events.flush_event) begin
+        staircase_next = '0;
+      end else if (period_update) begin
+        staircase_next = period_flips >> 1;
+      end
       if (events.frame_event) begin
-        accumulated   <= REG_W'(flips);
-        frame_seen    <= 1'b1;
-        threshold     <= sd_threshold_i;
-        frames_needed <= (sd_frames_i == '0) ? RUN_W'(1) : sd_frames_i;
-        if (frame_seen) begin
-          frame_corr  <= accumulated;
-          frame_done  <= 1'b1;
-          degraded    <= accumulated > REG_W'(threshold);
-          frames_used <= frames_needed;
-        end
-      end else begin
-        accumulated <= saturating_add(accumulated, INC_W'(flips));
+        rs_next = rs_flips;
       end
     end
   end
 
-  // Signal degrade, raised and cleared by runs of frame times
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run      <= '0;
-      sd       <= 1'b0;
-      sd_event <= 1'b0;
+      period_pending <= 1'b0;
+      period_wait    <= '0;
+      guard          <= '0;
+      period_flips   <= '0;
+      staircase_part <= '0;
+      rs_flips       <= '0;
+      rs_part        <= '0;
+      frame_corr     <= '0;
     end else begin
+      staircase_part <= staircase_next;
+      rs_part        <= rs_next;
+      frame_corr     <= REG_W'(staircase_next) + REG_W'(rs_next);
+
+      // Staircase flips of the running period
+      if (period_taken) begin
+        period_pending <= 1'b1;
+        period_wait    <= '0;
+        period_flips   <= PERIOD_W'(events.sc_flips);
+      end else begin
+        period_flips <= add_period(period_flips, events.sc_flips);
+        if (period_update) begin
+          period_pending <= 1'b0;
+        end else if (period_pending) begin
+          period_wait <= period_wait + 1'b1;
+        end
+      end
+
+      if (events.flush_event) begin
+        period_pending <= 1'b0;
+        guard          <= 2'(GUARD);
+      end else if (guard != '0) begin
+        guard <= guard - 1'b1;
+      end
+
+      // RS corrections of the running frame time
+      rs_flips <= events.frame_event ? PART_W'(events.rs_flips) : add_part(
+          rs_flips, events.rs_flips
+      );
+
+      if (rx_reset_i) begin
+        period_pending <= 1'b0;
+        guard          <= '0;
+        period_flips   <= '0;
+        rs_flips       <= '0;
+      end
+    end
+  end
+
+  // Signal degrade, judged a cycle after each frame start on the value FRAME_CORR holds then
+  logic                   judge;
+  logic [THRESHOLD_W-1:0] threshold;
+  logic [      RUN_W-1:0] frames_needed;
+  logic                   degraded;
+  logic [      RUN_W-1:0] run;
+  logic                   sd;
+  logic                   sd_event;
+
+  assign degraded = frame_corr > REG_W'(threshold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judge         <= 1'b0;
+      threshold     <= THRESHOLD_W'(SD_THRESHOLD_RESET);
+      frames_needed <= RUN_W'(SD_FRAMES_RESET);
+      run           <= '0;
+      sd            <= 1'b0;
+      sd_event      <= 1'b0;
+    end else begin
+      judge    <= events.frame_event;
       sd_event <= 1'b0;
-      if (frame_done) begin
+      if (events.frame_event) begin
+        threshold     <= sd_threshold_i;
+        frames_needed <= (sd_frames_i == '0) ? RUN_W'(1) : sd_frames_i;
+      end
+      if (judge) begin
         if (degraded != sd) begin
-          if (run + 1'b1 >= frames_used) begin
+          if (run + 1'b1 >= frames_needed) begin
             run      <= '0;
             sd       <= degraded;
             sd_event <= degraded;
@@ -182,10 +268,19 @@ module dsn_perf_monitor (
 
 `ifndef SYNTHESIS
   a_sd_at_frame_result :
-  assert property (@(posedge clk) disable iff (!rst_n) sd != $past(sd) |-> $past(frame_done));
+  assert property (@(posedge clk) disable iff (!rst_n) sd != $past(sd) |-> $past(judge));
 
   a_frames_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) frames_needed != '0 && frames_used != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) frames_needed != '0);
+
+  // Periods are at least 504 cycles apart, so a period's update is made before the next
+  // period start arrives
+  a_one_period_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) events.period_event |-> !period_pending);
+
+  a_frame_corr_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_corr == REG_W'(staircase_part) + REG_W'(rs_part));
 
   // The reset is released at a clock edge, and disable iff reads its value after that edge,
   // so the attempt started there is not disabled although the counter was still held. The

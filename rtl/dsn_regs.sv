@@ -304,6 +304,7 @@ module dsn_regs #(
       .events_i(events_i),
       .sd_threshold_i(sd_threshold[19:0]),
       .sd_frames_i(sd_frames[7:0]),
+      .rx_reset_i(ctrl[CTRL_RX_RESET]),
       .clear_i(clear),
       .counters_o(counters),
       .sd_o(sd),

@@ -41,7 +41,8 @@ module dsn_sc_decode_core #(
     output blk_flags_t                                 flags_o,
     output logic       [                          9:0] uncorr_rows_o,
     output logic                                       overrun_o,
-    output logic                                       dec_active_o
+    output logic                                       dec_active_o,
+    output logic                                       period_start_o
 );
 
   import dsn_fec_pkg::*;
@@ -188,7 +189,8 @@ module dsn_sc_decode_core #(
       .flips_idle_i(flips_idle_i),
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o),
-      .overrun_o(overrun_o)
+      .overrun_o(overrun_o),
+      .period_start_o(period_start_o)
   );
 
   // Component decoders on gated clocks

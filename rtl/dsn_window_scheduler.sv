@@ -72,7 +72,8 @@ module dsn_window_scheduler #(
     // flags and events
     output blk_flags_t flags_o,
     output logic [9:0] uncorr_rows_o,
-    output logic overrun_o
+    output logic overrun_o,
+    output logic period_start_o
 );
 
   import dsn_fec_pkg::*;
@@ -260,8 +261,11 @@ module dsn_window_scheduler #(
       .idle_o(seq_idle)
   );
 
-  assign read_slot_o  = issue.slot;
-  assign read_entry_o = issue.group;
+  assign read_slot_o    = issue.slot;
+  assign read_entry_o   = issue.group;
+
+  // Period starts for the monitor, straight from the period logic's register
+  assign period_start_o = period_start;
 
   // Requests in the issue cycle, the decoders capture the store read
   always_comb begin

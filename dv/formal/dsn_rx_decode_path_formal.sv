@@ -135,7 +135,8 @@ module dsn_rx_decode_path_formal
       .flags_o(flags),
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
-      .dec_active_o(dec_active_o)
+      .dec_active_o(dec_active_o),
+      .period_start_o()
   );
 
   // No RS decoder at this size

@@ -115,7 +115,8 @@ module dsn_sc_decode_core_formal
       .flags_o(flags),
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
-      .dec_active_o(dec_active_o)
+      .dec_active_o(dec_active_o),
+      .period_start_o()
   );
 
   always_comb begin

@@ -102,7 +102,8 @@ module dsn_window_scheduler_formal #(
       .flips_idle_i(flips_idle_i),
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o),
-      .overrun_o(overrun_o)
+      .overrun_o(overrun_o),
+      .period_start_o()
   );
 
 endmodule
