@@ -116,7 +116,10 @@ module dsn_sc_decode_core_formal
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
       .dec_active_o(dec_active_o),
+      // The period start is for the monitor, which is not built at this size
+      // verilator lint_off PINCONNECTEMPTY
       .period_start_o()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   always_comb begin

@@ -103,7 +103,10 @@ module dsn_window_scheduler_formal #(
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
+      // The period start is for the monitor, which is not built at this size
+      // verilator lint_off PINCONNECTEMPTY
       .period_start_o()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
 endmodule
