@@ -90,6 +90,25 @@ at the head that hit the same macro row are XOR-merged into one mask, up to
 four a cycle, and the mask is applied by a read and a write in cycles where
 arrival and departure leave the macro free.
 
+Positions that do not decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aligner counts decode results to leave a position whose frames do not
+decode. ``dsn_sched_flags`` already counts the nonzero row components of
+every block whose flags it takes, so it gives a result for each first request
+of a decoded block one stage after the count, failed at 448 rows or more.
+``dsn_rx_rs_stage`` follows the row flags of each frame and gives a result
+after row 3 when rows 0 to 3 of that frame were all decoded. The top joins
+the two, and the aligner takes them into flops and counts failures while it
+is in frame. At four it waits for the window that holds the held FAS, which
+is the cycle in which word 0 is numbered, and goes out of frame there. In the
+same cycle it takes the earliest match above the held offset as its
+candidate, from a mask of the offsets above the position that is registered
+apart, so the search starts exactly one bit after the FAS start. In
+four-lane mode the aligner instead sends a pulse to the four lane aligners,
+which do the same at their next mark, and the deskew unit's drop on the lane
+OOF brings the aligner out of frame.
+
 Lane aligner
 ~~~~~~~~~~~~
 

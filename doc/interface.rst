@@ -1388,6 +1388,9 @@ Requests that meet
        decode brings the fifth bad FAS
      - One entry into OOF, and the search starts with the first bit after
        that FAS
+   * - Results of a staircase block and an RS frame counted in one cycle,
+       which can happen only around a mode switch
+     - They count as one result, which fails only when both fail
 
 Formal-size configuration
 -------------------------

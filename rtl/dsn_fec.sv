@@ -223,6 +223,7 @@ module dsn_fec
   logic                     deskew_valid;
   logic    [    WORD_W-1:0] deskew_data;
   logic                     deskew_force_oof;
+  logic                     lanes_leave;
   deskew_t                  deskew_status;
 
   assign rx_lane_valid = ctrl.loopback ? {LINE_LANES{tx_line_valid_o & tx_line_ready_i}}
@@ -240,6 +241,7 @@ module dsn_fec
       .word_valid_o(deskew_valid),
       .word_data_o(deskew_data),
       .force_oof_o(deskew_force_oof),
+      .leave_i(lanes_leave),
       .status_o(deskew_status)
   );
 
@@ -249,6 +251,10 @@ module dsn_fec
 
   assign align_valid = four_lane ? deskew_valid : rx_in_valid;
   assign align_data  = four_lane ? deskew_data : rx_in_data;
+
+  // Decode results that the aligner counts
+  logic     decode_result_valid;
+  logic     decode_result_failed;
 
   // Aligner
   rx_word_t rx_word;
@@ -271,6 +277,10 @@ module dsn_fec
       .line_data_i(align_data),
       .force_mode_i(ctrl.rx_force),
       .force_oof_i(deskew_force_oof),
+      .four_lane_i(four_lane),
+      .result_valid_i(decode_result_valid),
+      .result_failed_i(decode_result_failed),
+      .leave_lanes_o(lanes_leave),
       .word_o(rx_word),
       .valid_ahead_o(rx_valid_ahead),
       .in_frame_o(in_frame),
@@ -295,6 +305,8 @@ module dsn_fec
   logic                          overrun_event;
   logic                          dec_active;
   logic                          period_start;
+  logic                          sc_result_valid;
+  logic                          sc_result_failed;
 
   dsn_sc_arrival #(
       .CFG(CFG),
@@ -331,7 +343,9 @@ module dsn_fec
       .uncorr_rows_o(uncorr_rows),
       .overrun_o(overrun_event),
       .dec_active_o(dec_active),
-      .period_start_o(period_start)
+      .period_start_o(period_start),
+      .result_valid_o(sc_result_valid),
+      .result_failed_o(sc_result_failed)
   );
 
   // RS decoder
@@ -340,6 +354,8 @@ module dsn_fec
   logic                          rs_flip_ready;
   rs_row_flag_t                  rs_flags;
   logic         [           4:0] uncorr_cw;
+  logic                          rs_result_valid;
+  logic                          rs_result_failed;
 
   if (CFG.rs_enable) begin : g_rs_decoder
     dsn_rx_rs_stage #(
@@ -354,19 +370,29 @@ module dsn_fec
         .fix_valid_o(rs_flip_valid),
         .fix_ready_i(rs_flip_ready),
         .flags_o(rs_flags),
-        .uncorr_cw_o(uncorr_cw)
+        .uncorr_cw_o(uncorr_cw),
+        .result_valid_o(rs_result_valid),
+        .result_failed_o(rs_result_failed)
     );
   end else begin : g_no_rs_decoder
     // verilator lint_off UNUSEDSIGNAL
     logic unused_rs_ready;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_rs_ready = rs_flip_ready;
-    assign rs_flip         = '0;
-    assign rs_flip_valid   = 1'b0;
-    assign rs_flags        = '0;
-    assign uncorr_cw       = '0;
+    assign unused_rs_ready  = rs_flip_ready;
+    assign rs_flip          = '0;
+    assign rs_flip_valid    = 1'b0;
+    assign rs_flags         = '0;
+    assign uncorr_cw        = '0;
+    assign rs_result_valid  = 1'b0;
+    assign rs_result_failed = 1'b0;
   end
+
+  // The two decoders give results in one cycle only around a mode switch, and then a pass
+  // of either one wins
+  assign decode_result_valid = sc_result_valid || rs_result_valid;
+  assign decode_result_failed = (sc_result_failed || !sc_result_valid)
+      && (rs_result_failed || !rs_result_valid) && decode_result_valid;
 
   // Window memory
   dep_word_t   dep_word;

@@ -2,7 +2,10 @@
 // last two valid line words, confirm a candidate one frame later, and then shift every
 // valid line word into a frame-aligned word, descramble it and tag it with its window
 // address, frame position, multiframe index and mode. A new frame position or a lost
-// multiframe lock sends a flush pulse along with the first word that follows it.
+// multiframe lock sends a flush pulse along with the first word that follows it. We also
+// count decode results in frame, and four failed ones in a row take us out of frame at the
+// next held FAS, with the search resumed just after it (in four-lane mode the lane aligners
+// leave instead).
 module dsn_rx_aligner
   import dsn_fec_pkg::*;
 #(
@@ -22,6 +25,13 @@ module dsn_rx_aligner
     input  logic     [       1:0] force_mode_i,
     // Deskew lock lost: out of frame at once and forget the position
     input  logic                  force_oof_i,
+    // Four-lane mode in use, steady while out of reset
+    input  logic                  four_lane_i,
+    // Results of decoded staircase blocks and RS frames
+    input  logic                  result_valid_i,
+    input  logic                  result_failed_i,
+    // Four failures in a row in four-lane mode, the lane aligners leave their marks
+    output logic                  leave_lanes_o,
     output rx_word_t              word_o,
     // word_o.valid two cycles ahead
     output logic                  valid_ahead_o,
@@ -42,6 +52,8 @@ module dsn_rx_aligner
   localparam int unsigned LOF_WORDS = 16 * FRAME_WORDS;
   localparam int unsigned LOF_CLEAR_FRAMES = 16;
   localparam int unsigned MF_MISSES = 5;
+  localparam int unsigned LEAVE_FAILURES = 4;
+  localparam int unsigned FAILURE_W = $clog2(LEAVE_FAILURES + 1);
   localparam int unsigned VOTE_W = 8;
   localparam int unsigned MODE_VOTE_BITS = 4;
   localparam int unsigned LOF_COUNT_W = $clog2(LOF_WORDS + 1);
@@ -160,6 +172,41 @@ module dsn_rx_aligner
   logic                     fas_check;
   logic                     fas_good;
 
+  // Offsets after the held position, where the search resumes when we leave it
+  logic   [     WORD_W-1:0] above;
+  logic   [     WORD_W-1:0] match_above;
+  logic                     any_above;
+  logic   [    SHIFT_W-1:0] lowest_above;
+
+  always_ff @(posedge clk) begin
+    above <= ({WORD_W{1'b1}} << position) << 1;
+  end
+
+  assign match_above = match & above;
+  assign any_above = |match_above;
+  assign lowest_above = lowest_set(match_above);
+
+  // Decode results, taken into flops first
+  logic                 result_valid;
+  logic                 result_failed;
+  logic [FAILURE_W-1:0] failures;
+  logic                 leave;
+  logic                 lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid  <= 1'b0;
+      result_failed <= 1'b0;
+    end else begin
+      result_valid  <= result_valid_i;
+      result_failed <= result_failed_i;
+    end
+  end
+
+  // We leave at the match of the held FAS, which is the window of word 0
+  assign leave = !four_lane_i && failures == FAILURE_W'(LEAVE_FAILURES) && match_valid
+      && in_frame && this_index == '0;
+
   assign any_match = |match;
   assign lowest_match = lowest_set(match);
   assign this_index = next_index(last_index);
@@ -222,6 +269,17 @@ module dsn_rx_aligner
         end else begin
           bad_fas <= bad_fas + 1'b1;
         end
+      end
+
+      // Leave a position that does not decode. A fifth bad FAS in the same word 0 is judged
+      // three cycles later and finds us out of frame, so it adds no second OOF entry.
+      if (leave) begin
+        in_frame        <= 1'b0;
+        bad_fas         <= '0;
+        oof_event_o     <= 1'b1;
+        candidate_valid <= any_above;
+        candidate       <= lowest_above;
+        candidate_age   <= '0;
       end
 
       // Forced out of frame, so that the next confirmed position flushes
@@ -374,7 +432,6 @@ module dsn_rx_aligner
 
   logic                   locked_next;
   mfas_t                  index_next;
-  logic                   lost;
   logic                   boundary;
   fec_mode_e              mode_next;
   fec_mode_e              mode_decided;
@@ -502,6 +559,25 @@ module dsn_rx_aligner
     end
   end
 
+  // Failures in a row while in frame. A pass, a flush by a lost lock and every cycle out of
+  // frame set the count back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failures      <= '0;
+      leave_lanes_o <= 1'b0;
+    end else begin
+      leave_lanes_o <= 1'b0;
+      if (!in_frame || lost) begin
+        failures <= '0;
+      end else if (result_valid && !result_failed) begin
+        failures <= '0;
+      end else if (result_valid && failures != FAILURE_W'(LEAVE_FAILURES)) begin
+        failures <= failures + 1'b1;
+        leave_lanes_o <= four_lane_i && failures == FAILURE_W'(LEAVE_FAILURES - 1);
+      end
+    end
+  end
+
   // Window address
   logic [WIN_ADDR_W-1:0] addr;
 
@@ -617,6 +693,21 @@ module dsn_rx_aligner
 
   a_addr_steps :
   assert property (@(posedge clk) disable iff (!rst_n) s5_valid |-> 32'(addr) < WIN_WORDS);
+
+  a_leave_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> in_frame && have_position);
+
+  a_leave_out :
+  assert property (@(posedge clk) disable iff (!rst_n) leave && !force_oof_i |=> !in_frame);
+
+  a_failures_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(failures) <= LEAVE_FAILURES);
+
+  a_no_count_out_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(in_frame) |-> failures == '0);
+
+  a_lanes_leave_four_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_lanes_o |-> four_lane_i);
 
   valid_ahead_a :
   assert property (@(posedge clk) disable iff (!rst_n) word_o.valid == $past(valid_ahead_o, 2));

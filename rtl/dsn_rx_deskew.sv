@@ -20,6 +20,8 @@ module dsn_rx_deskew
     output logic                         word_valid_o,
     output logic    [CFG.word_width-1:0] word_data_o,
     output logic                         force_oof_o,
+    // The receive aligner's frames do not decode, every lane leaves its mark
+    input  logic                         leave_i,
     output deskew_t                      status_o
 );
 
@@ -57,6 +59,7 @@ module dsn_rx_deskew
         .rst_n   (rst_n),
         .valid_i (line_valid_i[lane]),
         .data_i  (line_data_i[lane*LANE_BITS+:LANE_BITS]),
+        .leave_i (leave_i),
         .word_o  (lane_word[lane]),
         .status_o(lane_status[lane])
     );

@@ -3,7 +3,9 @@
 // confirm a candidate one lane frame later, which gives the logical lane and the position.
 // In frame we check the lane's own mark once a lane frame with a tolerance of 3 bit errors,
 // with the OOF and LOF hysteresis of the receive aligner, and deliver every valid lane word
-// shifted to start at a mark, tagged with its position in the lane frame.
+// shifted to start at a mark, tagged with its position in the lane frame. When the receive
+// aligner finds that the frames do not decode, we leave at our next mark as after a fifth
+// bad one and resume the search just after it.
 module dsn_rx_lane_align
   import dsn_fec_pkg::*;
 #(
@@ -21,6 +23,8 @@ module dsn_rx_lane_align
     // verilator lint_on SYNCASYNCNET
     input  logic                           valid_i,
     input  logic         [LANE_WORD_W-1:0] data_i,
+    // Leave the held position at its next mark
+    input  logic                           leave_i,
     output lane_word_t                     word_o,
     output lane_status_t                   status_o
 );
@@ -153,6 +157,14 @@ module dsn_rx_lane_align
   offset_t                                 lowest_offset;
   mark_t                                   lowest_mark;
 
+  // Earliest match after the held offset, where the search resumes when we leave
+  logic    [      OFFSETS-1:0]             above;
+  logic                                    found_above;
+  offset_t                                 found_above_offset;
+  mark_t                                   found_above_mark;
+  offset_t                                 above_offset;
+  mark_t                                   above_mark;
+
   logic                                    candidate_valid;
   offset_t                                 candidate;
   mark_t                                   candidate_mark;
@@ -170,10 +182,16 @@ module dsn_rx_lane_align
     end
     lowest_offset = '0;
     lowest_mark   = '0;
+    above_offset  = '0;
+    above_mark    = '0;
     for (int j = OFFSETS - 1; j >= 0; j--) begin
       if (any_mark[j]) begin
         lowest_offset = offset_t'(j);
         lowest_mark   = mark_at[j];
+      end
+      if (any_mark[j] && above[j]) begin
+        above_offset = offset_t'(j);
+        above_mark   = mark_at[j];
       end
     end
   end
@@ -187,11 +205,14 @@ module dsn_rx_lane_align
   end
 
   always_ff @(posedge clk) begin
-    found         <= |any_mark;
-    found_offset  <= lowest_offset;
-    found_mark    <= lowest_mark;
-    candidate_hit <= match[candidate_mark][candidate];
-    found_window  <= match_window;
+    found              <= |any_mark;
+    found_offset       <= lowest_offset;
+    found_mark         <= lowest_mark;
+    candidate_hit      <= match[candidate_mark][candidate];
+    found_window       <= match_window;
+    found_above        <= |(any_mark & above);
+    found_above_offset <= above_offset;
+    found_above_mark   <= above_mark;
   end
 
   // Frame state
@@ -212,6 +233,26 @@ module dsn_rx_lane_align
   offset_t                     offset_next;
   logic                        mark_check;
   logic                        mark_good;
+
+  // Leave requests wait for the word that starts with the held mark
+  logic                        leave_pending;
+  logic                        leave;
+
+  always_ff @(posedge clk) begin
+    above <= ({OFFSETS{1'b1}} << offset) << 1;
+  end
+
+  assign leave = leave_pending && found_valid && in_frame && this_position == MARK_POSITION[mark];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_pending <= 1'b0;
+    end else if (!in_frame || leave) begin
+      leave_pending <= 1'b0;
+    end else if (leave_i) begin
+      leave_pending <= 1'b1;
+    end
+  end
 
   assign this_position = next_position(last_position);
   assign confirm = found_valid && !in_frame && candidate_valid
@@ -273,6 +314,17 @@ module dsn_rx_lane_align
         end else begin
           bad_marks <= bad_marks + 1'b1;
         end
+      end
+
+      // Leave the held position. A fifth bad mark in the same word is judged later and finds
+      // the lane out of frame already.
+      if (leave) begin
+        in_frame        <= 1'b0;
+        bad_marks       <= '0;
+        candidate_valid <= found_above;
+        candidate       <= found_above_offset;
+        candidate_mark  <= found_above_mark;
+        candidate_age   <= '0;
       end
 
       // Loss of frame. The confirming mark is checked too, so sixteen lane frames in frame
@@ -418,6 +470,13 @@ module dsn_rx_lane_align
 
   a_in_frame_has_position :
   assert property (@(posedge clk) disable iff (!rst_n) in_frame |-> have_position);
+
+  a_leave_at_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave |-> in_frame && have_position && !confirm);
+
+  a_leave_out :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |=> !in_frame);
 
   a_confirm_at_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -42,7 +42,9 @@ module dsn_sc_decode_core #(
     output logic       [                          9:0] uncorr_rows_o,
     output logic                                       overrun_o,
     output logic                                       dec_active_o,
-    output logic                                       period_start_o
+    output logic                                       period_start_o,
+    output logic                                       result_valid_o,
+    output logic                                       result_failed_o
 );
 
   import dsn_fec_pkg::*;
@@ -190,7 +192,9 @@ module dsn_sc_decode_core #(
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
-      .period_start_o(period_start_o)
+      .period_start_o(period_start_o),
+      .result_valid_o(result_valid_o),
+      .result_failed_o(result_failed_o)
   );
 
   // Component decoders on gated clocks

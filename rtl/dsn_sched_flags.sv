@@ -5,7 +5,9 @@
 // row set is all zero. That is decided in the last stage, where the block before it has
 // always settled or not, because requests come in block order. A line stop since the block's
 // first word takes the protection away, and a revoke request clears the flags of a block
-// that was already sent, which then stays settled only if its rows were clean.
+// that was already sent, which then stays settled only if its rows were clean. Every first
+// request of a decoded block also gives the aligner a result, failed when most of its rows
+// are nonzero, whatever its protection.
 module dsn_sched_flags #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t,
@@ -28,7 +30,9 @@ module dsn_sched_flags #(
     input logic revoke_i,
     input logic [dsn_sched_pkg::SLOTS-1:0][COMPS-1:0] comp_nonzero_i,
     output blk_flags_t flags_o,
-    output logic [9:0] uncorr_rows_o
+    output logic [9:0] uncorr_rows_o,
+    output logic result_valid_o,
+    output logic result_failed_o
 );
 
   import dsn_fec_pkg::*;
@@ -38,6 +42,7 @@ module dsn_sched_flags #(
   localparam int unsigned CHUNKS = (COMPS >= 32) ? 16 : COMPS / 2;
   localparam int unsigned CHUNK_W = COMPS / CHUNKS;
   localparam int unsigned PART_W = $clog2(CHUNK_W + 1);
+  localparam int unsigned FAIL_ROWS = BLOCK_SIZE - BLOCK_SIZE / 8 + 1;
 
   // Stage 1: take the flags
   logic                  valid_q;
@@ -164,6 +169,26 @@ module dsn_sched_flags #(
     end
   end
 
+  // Stage 4: block result for the aligner
+  logic       result_valid_q;
+  logic [9:0] result_rows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q  <= 1'b0;
+      result_valid_o  <= 1'b0;
+      result_failed_o <= 1'b0;
+    end else begin
+      result_valid_q  <= count_valid_q && count_decoded_q && !count_revoke_q;
+      result_valid_o  <= result_valid_q;
+      result_failed_o <= result_valid_q && result_rows_q >= 10'(FAIL_ROWS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_rows_q <= total;
+  end
+
 `ifndef SYNTHESIS
   count_matches_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +202,9 @@ module dsn_sched_flags #(
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid_q && (count_stopped_q || count_revoke_q) |=> !flags_o.protected_block
       && flags_o.bad_row == '0 && uncorr_rows_o == '0);
+
+  result_failed_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) result_failed_o |-> result_valid_o);
 
   unprotected_clean_a :
   assert property (@(posedge clk) disable iff (!rst_n)

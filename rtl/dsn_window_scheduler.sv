@@ -73,7 +73,10 @@ module dsn_window_scheduler #(
     output blk_flags_t flags_o,
     output logic [9:0] uncorr_rows_o,
     output logic overrun_o,
-    output logic period_start_o
+    output logic period_start_o,
+    // decoded block results for the aligner
+    output logic result_valid_o,
+    output logic result_failed_o
 );
 
   import dsn_fec_pkg::*;
@@ -412,7 +415,9 @@ module dsn_window_scheduler #(
       .revoke_i(flag_revoke),
       .comp_nonzero_i(comp_nonzero_i),
       .flags_o(flags_o),
-      .uncorr_rows_o(uncorr_rows_o)
+      .uncorr_rows_o(uncorr_rows_o),
+      .result_valid_o(result_valid_o),
+      .result_failed_o(result_failed_o)
   );
 
 `ifndef SYNTHESIS

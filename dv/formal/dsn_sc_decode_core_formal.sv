@@ -116,9 +116,12 @@ module dsn_sc_decode_core_formal
       .uncorr_rows_o(uncorr_rows_o),
       .overrun_o(overrun_o),
       .dec_active_o(dec_active_o),
-      // The period start is for the monitor, which is not built at this size
+      // The period start and the block results are for the monitor and the aligner, which
+      // are not built at this size
       // verilator lint_off PINCONNECTEMPTY
-      .period_start_o()
+      .period_start_o(),
+      .result_valid_o(),
+      .result_failed_o()
       // verilator lint_on PINCONNECTEMPTY
   );
 
