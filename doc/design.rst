@@ -123,8 +123,9 @@ always in the newer word, which keeps the delay from the lane word that
 completes a shifted word at five cycles whatever the offset. The in-frame
 check counts the errors of the first 48 bits of the word at the mark's
 position one stage after the shifter, as the receive aligner does for the FAS.
-Alone, the unit synthesizes to about 9,500 cells with about 1 ns of slack at
-320 MHz (``make synth-unit-dsn_rx_lane_align``).
+Alone, the unit synthesizes to about 10,700 cells with about 760 ps of slack
+at 320 MHz, where the worst path picks the earliest match after the held
+offset for a leave (``make synth-unit-dsn_rx_lane_align``).
 
 The transmit side needs no lane logic. ``dsn_tx_overhead`` gives the
 overhead of the row that starts in the current word, and the gearbox puts it
@@ -164,8 +165,9 @@ about 70 by the time the lock drops, well short of its 136.
 In one-lane mode the unit's clock is gated off and its outputs keep their
 reset values. The lane mode is taken while the receive datapath is in reset,
 so the first cycle after that reset already runs in the new mode. Alone, the
-unit with its four lane aligners synthesizes to 74,605 cells and four macros,
-with 553 ps of slack at 320 MHz (``make synth-unit-dsn_rx_deskew``).
+unit with its four lane aligners synthesizes to 79,035 cells and four macros,
+with 216 ps of slack at 320 MHz on a path from the ``enable_i`` input and
+737 ps between registers (``make synth-unit-dsn_rx_deskew``).
 
 Receive mode and protection
 ---------------------------
