@@ -90,6 +90,25 @@ at the head that hit the same macro row are XOR-merged into one mask, up to
 four a cycle, and the mask is applied by a read and a write in cycles where
 arrival and departure leave the macro free.
 
+Positions that do not decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aligner counts decode results to leave a position whose frames do not
+decode. ``dsn_sched_flags`` already counts the nonzero row components of
+every block whose flags it takes, so it gives a result for each first request
+of a decoded block one stage after the count, failed at 448 rows or more.
+``dsn_rx_rs_stage`` follows the row flags of each frame and gives a result
+after row 3 when rows 0 to 3 of that frame were all decoded. The top joins
+the two, and the aligner takes them into flops and counts failures while it
+is in frame. At four it waits for the window that holds the held FAS, which
+is the cycle in which word 0 is numbered, and goes out of frame there. In the
+same cycle it takes the earliest match above the held offset as its
+candidate, from a mask of the offsets above the position that is registered
+apart, so the search starts exactly one bit after the FAS start. In
+four-lane mode the aligner instead sends a pulse to the four lane aligners,
+which do the same at their next mark, and the deskew unit's drop on the lane
+OOF brings the aligner out of frame.
+
 Lane aligner
 ~~~~~~~~~~~~
 
@@ -104,8 +123,9 @@ always in the newer word, which keeps the delay from the lane word that
 completes a shifted word at five cycles whatever the offset. The in-frame
 check counts the errors of the first 48 bits of the word at the mark's
 position one stage after the shifter, as the receive aligner does for the FAS.
-Alone, the unit synthesizes to about 9,500 cells with about 1 ns of slack at
-320 MHz (``make synth-unit-dsn_rx_lane_align``).
+Alone, the unit synthesizes to about 10,700 cells with about 760 ps of slack
+at 320 MHz, where the worst path picks the earliest match after the held
+offset for a leave (``make synth-unit-dsn_rx_lane_align``).
 
 The transmit side needs no lane logic. ``dsn_tx_overhead`` gives the
 overhead of the row that starts in the current word, and the gearbox puts it
@@ -145,8 +165,9 @@ about 70 by the time the lock drops, well short of its 136.
 In one-lane mode the unit's clock is gated off and its outputs keep their
 reset values. The lane mode is taken while the receive datapath is in reset,
 so the first cycle after that reset already runs in the new mode. Alone, the
-unit with its four lane aligners synthesizes to 74,605 cells and four macros,
-with 553 ps of slack at 320 MHz (``make synth-unit-dsn_rx_deskew``).
+unit with its four lane aligners synthesizes to 79,035 cells and four macros,
+with 216 ps of slack at 320 MHz on a path from the ``enable_i`` input and
+737 ps between registers (``make synth-unit-dsn_rx_deskew``).
 
 Receive mode and protection
 ---------------------------

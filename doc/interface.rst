@@ -587,6 +587,21 @@ frame. Multiframe lock and the receive mode are kept until the flush. The
 aligner's LOF counts the words that the deskew unit delivers, so it does not
 advance while the deskew unit is not locked.
 
+**Positions that do not decode, four lanes.** An image of a mark can be placed
+in a lane just as an image of the FAS in one-lane mode, and the receive aligner
+cannot move off it, because it finds the FAS at a fixed bit offset of the words
+that the deskew unit joins. The receive aligner therefore keeps the count of
+`Alignment`_ as in one-lane mode, but when the count reaches 4 it sends the
+lanes away instead of leaving by itself. Every lane aligner that is in frame
+goes out of frame at the first mark of its held position that completes
+after the fourth failure has been counted, as after a fifth bad mark, and its
+search starts with the first bit after that mark. The deskew unit drops its
+lock with the lane OOF cause and raises ``DESKEW_LOST``, and that forces the
+receive aligner out of frame, which counts in ``OOF_EVENTS``. A lane that held
+its true mark confirms the same position one lane frame later, and a lane
+that held an image slips to the true mark, which follows within one lane
+frame. The deskew unit then starts again from step 1.
+
 For example, when the four lanes are in frame at a skew of 10 words and the
 last word of physical lane 0 is at position 40, the start position is 105. Word 0 of the next frame is
 read 150 words later, the copies of that frame are compared at its word 191,
@@ -636,6 +651,57 @@ counts from arrivals. In four-lane mode the arrival is D_DESKEW = 7 cycles
 after the cycle in which the last lane word that holds any bit of the word
 has been taken, over all four lanes. D_DESKEW is readable in
 ``LANE_MODE.DELAY``.
+
+**Positions that do not decode.** The scrambler is additive and frame
+synchronous, so a client can choose payload words that carry an exact image of
+the FAS at a fixed place in every frame, followed by a byte that counts like
+the MFAS. An aligner in frame on such an image never sees a bad FAS. We
+therefore also leave a position whose frames do not decode, by counting the
+results of the decoding.
+
+* A decoded staircase block fails when 448 or more of the 510 components of
+  its row set are nonzero when it freezes, whether it is protected or not. It
+  passes otherwise.
+* An RS frame fails when all four of its rows were decoded and all 64 of
+  their codewords are uncorrectable. It passes when all four rows were
+  decoded and at least one codeword is not uncorrectable.
+* Blocks that are not decoded and frames with a row that was not decoded
+  neither fail nor pass.
+
+The aligner counts failures in a row, and a pass sets the count back to 0. The
+count is 0 while the aligner is out of frame, and every flush sets it back to
+0. When the count reaches 4, the aligner goes out of frame at the next FAS of
+the position it holds. This is an entry into OOF like the one after a fifth
+bad FAS: it is counted in ``OOF_EVENTS`` and raises ``IRQ_STATUS`` bit 0, the
+aligner keeps the position and keeps delivering with it, and LOF is raised if
+OOF lasts 16 frame times. The search, however, starts with the first bit after
+that FAS, so the next candidate is the first exact FAS that follows it. The
+true FAS lies within one frame of bits after the image, so it is found next
+and confirmed one frame later, and the new position flushes the window. If the
+search confirms the held position again instead, OOF ends with no flush and
+the count starts again.
+
+The result of a block is counted at most 32 cycles after the block freezes,
+and the result of an RS frame at most 600 cycles after the arrival of the last
+word of its row 3. The aligner goes out of frame at the first word 0 of the
+held position that arrives after the fourth failure has been counted. A word 0
+that arrives within these bounds may or may not be the one, so a model can
+place the frame start only that far. In four-lane mode the aligner does not
+leave by itself, and the lane aligners act instead (see `Four-lane line`_).
+
+We chose 4 with the reference model at a pre-FEC BER of 4.5 × 10\ :sup:`-3`.
+There a block freezes with almost every component of its row set zero once
+the decoding has caught up. Only the first decoded block after a lock or a
+flush fails, because the column half of its components holds the errors of a
+block that is never decoded, and the next block is far below 448. On bits
+that are not the far end's frames, random decodes still bring a few percent
+of the row components to zero, which is why a block fails at 448 and not only
+when every row is nonzero. The RS code is weaker, and at the operating point
+about half the codewords of true data can be uncorrectable, so an RS frame
+fails only when all 64 are. A codeword of random bytes is uncorrectable with
+a probability close to 1. Note that nothing is decoded while the receive mode is unknown
+(see `Modes`_), so after a lock by vote on an image the count starts at the
+first multiframe boundary.
 
 Modes
 ~~~~~
@@ -1020,7 +1086,9 @@ Registers
 
 Registers are 32 bits wide at word addresses. Reserved bits read 0 and
 ignore writes. Every access completes with ``pready_o`` high in its access
-phase, so there are no wait states. ``pstrb_i`` masks writes by byte. An
+phase, so there are no wait states. A read returns the value that the
+register holds in the cycle of its setup phase, and a write changes the
+register from the cycle after its access phase on. ``pstrb_i`` masks writes by byte. An
 address outside the map completes with ``pslverr_o`` set and changes
 nothing.
 
@@ -1076,14 +1144,15 @@ nothing.
      - SD_THRESHOLD
      - RW
      - 1024
-     - [19:0] corrected bits per frame time above which a frame counts as
+     - [19:0] ``FRAME_CORR`` value above which a frame start counts as
        degraded. Taken at a frame start.
    * - 0x020
      - SD_FRAMES
      - RW
      - 8
-     - [7:0] degraded frames in a row that raise signal degrade, and good
-       frames in a row that clear it (0 acts as 1). Taken at a frame start.
+     - [7:0] degraded frame starts in a row that raise signal degrade, and
+       good frame starts in a row that clear it (0 acts as 1). Taken at a
+       frame start.
    * - 0x024
      - ERRINS
      - RW
@@ -1150,8 +1219,8 @@ nothing.
      - FRAME_CORR
      - RO
      - 0
-     - Corrected bits in the last complete frame time, the pre-FEC BER
-       estimate
+     - Corrected bits per frame, the pre-FEC BER estimate, see `Corrected
+       bits per frame`_
    * - 0x054
      - OVERRUNS
      - RC
@@ -1256,9 +1325,70 @@ Interrupt causes, bits of IRQ_STATUS and IRQ_ENABLE:
 ``irq_o`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
 registered, so it follows the registers by one cycle.
 
-Signal degrade is raised when SD_FRAMES frame times in a row have more than
-SD_THRESHOLD corrected bits, and cleared when SD_FRAMES frame times in a row
-have at most SD_THRESHOLD.
+Corrected bits per frame
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FRAME_CORR`` estimates how many bits of one frame the decoding corrects, so
+that a steady pre-FEC BER reads as a steady value. It is the sum of a
+staircase part and an RS part. Outside a switch between the modes at most
+one of them is nonzero.
+
+The staircase part is taken once a period. A decode period spans about two
+frame times, and its flips land in its first few hundred cycles, so a count
+per frame time would alternate between most of the flips and almost none.
+For the period that starts at *s*, the staircase part becomes half the
+number of its flips, rounded down, and ``FRAME_CORR`` shows the new value
+from cycle *s* + T_SCHED + 16 on. That is the cycle from which the counters
+hold every flip of the period and none of the next one. The flips of a
+period are counted as in ``CORR_ONES`` and ``CORR_ZEROS``, so two flips of
+one bit count twice. A period with no live set, for instance every period in
+RS mode once the last staircase blocks are frozen, sets the staircase part
+to 0. For example, at one word a cycle and a BER of 1.5 × 10\ :sup:`-3`, a
+block holds about 390 errors and ``FRAME_CORR`` reads about 195 once the
+decoding has caught up.
+
+The RS part is taken at each frame start. It becomes the number of bits
+that RS corrections changed in the frame time that ends there. A correction
+falls into the frame time in which the RS decoder hands it to the window
+memory, after the last word of its frame row has arrived and before any word
+of that row departs. The exact cycle of that hand-off is the design's, so a
+row that is decoded near a frame start can fall into either frame time, and
+a model can check the RS part only within these bounds. In staircase mode no
+RS row is decoded and the RS part is 0.
+
+Every other change of ``FRAME_CORR`` follows from these rules:
+
+* While no period starts (a line stop, out of multiframe lock), the
+  staircase part keeps its last value. A line stop brings no frame start
+  either, so signal degrade is not judged until the line resumes.
+* A flush sets the staircase part to 0, and no period that started before
+  the flush updates it, because the flush may have cut that period short.
+* A switch between the modes needs no rule of its own. The staircase blocks
+  that remain after a switch to RS are still decoded, so for a few periods
+  both parts can be nonzero.
+* While ``CTRL.RX_RESET`` is 1 both parts are 0, and no period that started
+  before the receive reset updates the staircase part. ``FRAME_CORR`` reads 0
+  from the second cycle after the access phase of the write that sets the
+  bit.
+
+A frame start or a flush that is carried by a word arriving in cycle *a*
+changes ``FRAME_CORR`` from cycle *a* + 9 on, and a flush applies before
+the frame start that it travels with.
+
+Signal degrade is judged at every frame start, which is the arrival of every
+frame-aligned word with word index 0, in frame or out of frame and in lock
+or not. The judgement uses the value that ``FRAME_CORR`` holds from cycle
+*a* + 9 on, including a period update that takes effect in that same cycle.
+The frame start is degraded when that value is above ``SD_THRESHOLD``.
+Signal degrade is raised at the ``SD_FRAMES``-th degraded frame start in a
+row and cleared at the ``SD_FRAMES``-th good frame start in a row, and
+``STATUS.SD`` and the interrupt cause change from cycle *a* + 9 on. The
+judgement uses ``SD_THRESHOLD`` and ``SD_FRAMES`` as they hold in cycle *a*
++ 8, which is when they are taken, so a write whose access phase falls in
+that cycle applies from the next frame start on. For example, with
+``SD_FRAMES`` at 8 and a steady BER whose ``FRAME_CORR`` lies above
+``SD_THRESHOLD``, signal degrade is raised at the eighth frame start after the
+decoding has caught up.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1286,6 +1416,13 @@ Requests that meet
      - Cannot happen: the freeze rule lands every flip before the departure
    * - ``TX_RESET`` and ``RX_RESET`` written together
      - Both datapaths are reset
+   * - The frame start at which the aligner leaves a position that does not
+       decode brings the fifth bad FAS
+     - One entry into OOF, and the search starts with the first bit after
+       that FAS
+   * - Results of a staircase block and an RS frame counted in one cycle,
+       which can happen only around a mode switch
+     - They count as one result, which fails only when both fail
 
 Formal-size configuration
 -------------------------

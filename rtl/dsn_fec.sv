@@ -223,6 +223,7 @@ module dsn_fec
   logic                     deskew_valid;
   logic    [    WORD_W-1:0] deskew_data;
   logic                     deskew_force_oof;
+  logic                     lanes_leave;
   deskew_t                  deskew_status;
 
   assign rx_lane_valid = ctrl.loopback ? {LINE_LANES{tx_line_valid_o & tx_line_ready_i}}
@@ -240,6 +241,7 @@ module dsn_fec
       .word_valid_o(deskew_valid),
       .word_data_o(deskew_data),
       .force_oof_o(deskew_force_oof),
+      .leave_i(lanes_leave),
       .status_o(deskew_status)
   );
 
@@ -249,6 +251,10 @@ module dsn_fec
 
   assign align_valid = four_lane ? deskew_valid : rx_in_valid;
   assign align_data  = four_lane ? deskew_data : rx_in_data;
+
+  // Decode results that the aligner counts
+  logic     decode_result_valid;
+  logic     decode_result_failed;
 
   // Aligner
   rx_word_t rx_word;
@@ -271,6 +277,10 @@ module dsn_fec
       .line_data_i(align_data),
       .force_mode_i(ctrl.rx_force),
       .force_oof_i(deskew_force_oof),
+      .four_lane_i(four_lane),
+      .result_valid_i(decode_result_valid),
+      .result_failed_i(decode_result_failed),
+      .leave_lanes_o(lanes_leave),
       .word_o(rx_word),
       .valid_ahead_o(rx_valid_ahead),
       .in_frame_o(in_frame),
@@ -294,6 +304,9 @@ module dsn_fec
   logic       [             9:0] uncorr_rows;
   logic                          overrun_event;
   logic                          dec_active;
+  logic                          period_start;
+  logic                          sc_result_valid;
+  logic                          sc_result_failed;
 
   dsn_sc_arrival #(
       .CFG(CFG),
@@ -329,7 +342,10 @@ module dsn_fec
       .flags_o(sc_flags),
       .uncorr_rows_o(uncorr_rows),
       .overrun_o(overrun_event),
-      .dec_active_o(dec_active)
+      .dec_active_o(dec_active),
+      .period_start_o(period_start),
+      .result_valid_o(sc_result_valid),
+      .result_failed_o(sc_result_failed)
   );
 
   // RS decoder
@@ -338,6 +354,8 @@ module dsn_fec
   logic                          rs_flip_ready;
   rs_row_flag_t                  rs_flags;
   logic         [           4:0] uncorr_cw;
+  logic                          rs_result_valid;
+  logic                          rs_result_failed;
 
   if (CFG.rs_enable) begin : g_rs_decoder
     dsn_rx_rs_stage #(
@@ -352,19 +370,29 @@ module dsn_fec
         .fix_valid_o(rs_flip_valid),
         .fix_ready_i(rs_flip_ready),
         .flags_o(rs_flags),
-        .uncorr_cw_o(uncorr_cw)
+        .uncorr_cw_o(uncorr_cw),
+        .result_valid_o(rs_result_valid),
+        .result_failed_o(rs_result_failed)
     );
   end else begin : g_no_rs_decoder
     // verilator lint_off UNUSEDSIGNAL
     logic unused_rs_ready;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_rs_ready = rs_flip_ready;
-    assign rs_flip         = '0;
-    assign rs_flip_valid   = 1'b0;
-    assign rs_flags        = '0;
-    assign uncorr_cw       = '0;
+    assign unused_rs_ready  = rs_flip_ready;
+    assign rs_flip          = '0;
+    assign rs_flip_valid    = 1'b0;
+    assign rs_flags         = '0;
+    assign uncorr_cw        = '0;
+    assign rs_result_valid  = 1'b0;
+    assign rs_result_failed = 1'b0;
   end
+
+  // The two decoders give results in one cycle only around a mode switch, and then a pass
+  // of either one wins
+  assign decode_result_valid = sc_result_valid || rs_result_valid;
+  assign decode_result_failed = (sc_result_failed || !sc_result_valid)
+      && (rs_result_failed || !rs_result_valid) && decode_result_valid;
 
   // Window memory
   dep_word_t   dep_word;
@@ -410,6 +438,19 @@ module dsn_fec
       .tuser_o(rx_client_tuser_o)
   );
 
+  // Flips handed to the window memory, by decoder
+  logic [5:0] sc_flips;
+  logic [5:0] rs_flips;
+
+  always_comb begin
+    sc_flips = '0;
+    rs_flips = '0;
+    for (int f = 0; f < FLIP_GROUP; f++) begin
+      sc_flips += 6'(sc_flip_valid && sc_flip_ready && sc_flip[f].valid);
+      rs_flips += 6'(rs_flip_valid && rs_flip_ready && rs_flip[f].valid);
+    end
+  end
+
   // Monitor events
   always_comb begin
     events                = '0;
@@ -424,6 +465,10 @@ module dsn_fec
     events.mf_lost_event  = mf_lost_event;
     events.rx_mode_event  = rx_mode_event;
     events.frame_event    = rx_word.valid && (rx_word.word_index == '0);
+    events.flush_event    = rx_word.valid && rx_word.flush;
+    events.period_event   = period_start;
+    events.sc_flips       = sc_flips;
+    events.rs_flips       = rs_flips;
     events.flips          = flip_count;
     events.uncorr_rows    = uncorr_rows;
     events.uncorr_cw      = uncorr_cw;

@@ -102,7 +102,14 @@ module dsn_window_scheduler_formal #(
       .flips_idle_i(flips_idle_i),
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o),
-      .overrun_o(overrun_o)
+      .overrun_o(overrun_o),
+      // The period start and the block results are for the monitor and the aligner, which
+      // are not built at this size
+      // verilator lint_off PINCONNECTEMPTY
+      .period_start_o(),
+      .result_valid_o(),
+      .result_failed_o()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
 endmodule
