@@ -623,6 +623,15 @@ void test_lanes_mode_register(Result& r, const RunOptions& o) {
   finish_loop(r, b, false);
 }
 
+// Physical lane 0, which sets the start position, is the latest lane and exactly the skew
+// limit behind physical lane 3. Clean lanes, each valid in every cycle.
+void test_lanes_lane0_latest(Result& r, const RunOptions& o) {
+  LaneSetup s;
+  s.order = {3, 0, 1, 2};
+  s.skew = {kSkewLimit * kLaneWordBits, 55 * kLaneWordBits, 31 * kLaneWordBits, 0};
+  lanes_traffic(r, o, s, frames_scaled(o, 10), "lane 0 late by the skew limit");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& lane_test_cases() {
@@ -644,6 +653,7 @@ const std::vector<TestCase>& lane_test_cases() {
       {"lanes_one_lane_spare_valids", test_lanes_one_lane_spare_valids, Set::kCi},
       {"lanes_mode_register", test_lanes_mode_register, Set::kCi},
       {"lanes_post_fec_4.5e-3", test_lanes_post_fec, Set::kLong},
+      {"lanes_lane0_latest", test_lanes_lane0_latest, Set::kCi},
   };
   return cases;
 }
