@@ -1118,6 +1118,100 @@ void test_lof_half_decoded_window_seed41(Result& r, const RunOptions& o) {
   test_lof_half_decoded_window(r, local);
 }
 
+// ---------------------------------------------------------------------------
+// RS rows decoded just before a flush
+
+// One to eight symbol errors in every RS codeword from frame `first_frame` on, none in
+// symbol 0, which holds the overhead bytes of row 0. The MFAS of frames `mfas_from` to
+// `mfas_from` + 4 is altered on the line, which adds one symbol error to codeword 6 of
+// row 0, so that codeword gets at most seven others there.
+struct RsFlushErrors {
+  uint64_t first_frame = 4;
+  uint64_t mfas_from = 0;
+  uint64_t symbols = 0;
+
+  int count(uint64_t frame, int row, int codeword) const {
+    const uint64_t key = (frame * 4 + row) * 16 + codeword;
+    const int errors = 1 + static_cast<int>((key * 0x9E3779B97F4A7C15ull >> 40) % 8);
+    const bool altered = frame >= mfas_from && frame < mfas_from + 5 && row == 0 && codeword == 6;
+    return altered ? std::min(errors, 7) : errors;
+  }
+
+  void corrupt(uint64_t word, Word& data) {
+    const uint64_t frame = word / kFrame;
+    if (frame >= mfas_from && frame < mfas_from + 5 && word % kFrame == 0) data.set_byte(6, data.byte(6) ^ 0x5A);
+    if (frame < first_frame) return;
+    for (int byte = 0; byte < dsn::kWordBytes; ++byte) {
+      const int frame_byte = static_cast<int>(word % kFrame) * dsn::kWordBytes + byte;
+      const int row = frame_byte / dsn::kRowBytes;
+      const int codeword = (frame_byte % dsn::kRowBytes) % 16;
+      const int symbol = (frame_byte % dsn::kRowBytes) / 16;
+      const uint64_t key = (frame * 4 + row) * 16 + codeword;
+      const int shift = 1 + static_cast<int>(key * 2654435761u % 30);
+      const int from_first = symbol - shift;
+      if (from_first < 0 || from_first % 31 != 0 || from_first / 31 >= count(frame, row, codeword)) continue;
+      data.set_byte(byte, data.byte(byte) ^ static_cast<uint8_t>(1 + (key + symbol) % 255));
+      ++symbols;
+    }
+  }
+};
+
+// RS mode at one word a cycle with errors in every codeword. Five altered MFAS in a row
+// take the multiframe lock away, and the window is flushed at word 0 of the fifth frame.
+// The last word of row 3 of the frame before arrives one cycle before that, so the row is
+// decoded before the flush and keeps its corrections and flags.
+void test_rs_flush_last_row(Result& r, const RunOptions& o) {
+  constexpr uint64_t kFlushFrame = 14;
+  Bench b(r, o, 50 * kFrame * 4);
+  cold_start(b, Mode::kRs, kForceRs, 0.0);
+  RsFlushErrors errors;
+  errors.mfas_from = kFlushFrame - 4;
+  b.line.corrupt = [&](uint64_t word, Word& data) { errors.corrupt(word, data); };
+  uint64_t row_words = 0;
+  uint64_t row_wrong = 0;
+  uint64_t row_unprotected = 0;
+  uint64_t row_not_rs = 0;
+  std::string example;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    if (place.frame_word / kFrame != kFlushFrame - 1) return;
+    if (payload_last_frame_byte(place.index) / dsn::kRowBytes != 3) return;
+    const int wrong = bit_errors(out.data, b.history.word(place.sequence));
+    ++row_words;
+    row_wrong += wrong != 0;
+    row_unprotected += (out.user & dsn::kUserUnprotected) != 0;
+    row_not_rs += !(out.user & dsn::kUserRsMode);
+    if ((wrong || (out.user & kFlags)) && example.empty()) {
+      char text[120];
+      std::snprintf(text, sizeof text, "payload word %d, %d bits wrong, tuser 0x%x", place.index, wrong, out.user);
+      example = text;
+    }
+  };
+  run_frames(b, kFlushFrame + 12);
+  const uint64_t flush_word = kFlushFrame * kFrame;
+  const uint64_t row_end = b.line.arrival_of_bit((flush_word - 1) * dsn::kWordBits);
+  const uint64_t flush = b.line.arrival_of_bit(flush_word * dsn::kWordBits);
+  finish_loop(r, b, false);
+  r.note("%llu symbol errors; row 3 of frame %llu complete in cycle %llu, flush in cycle %llu; %llu client words "
+         "end in that row, %llu wrong, %llu unprotected, %llu without the RS flag",
+         static_cast<unsigned long long>(errors.symbols), static_cast<unsigned long long>(kFlushFrame - 1),
+         static_cast<unsigned long long>(row_end), static_cast<unsigned long long>(flush),
+         static_cast<unsigned long long>(row_words), static_cast<unsigned long long>(row_wrong),
+         static_cast<unsigned long long>(row_unprotected), static_cast<unsigned long long>(row_not_rs));
+  const dsn::Counters c = b.model->counters();
+  r.check(flush == row_end + 1 && c.flushes >= 2 && c.oof_events == 0,
+          "the flush is not the word after row 3: row complete in cycle %llu, flushing word in cycle %llu, model "
+          "flushes %llu, OOF events %llu", static_cast<unsigned long long>(row_end),
+          static_cast<unsigned long long>(flush), static_cast<unsigned long long>(c.flushes),
+          static_cast<unsigned long long>(c.oof_events));
+  r.check(row_words > 50 && row_wrong == 0 && row_unprotected == 0 && row_not_rs == 0,
+          "row 3 of the frame before the flush: %llu of %llu client words wrong, %llu unprotected, %llu without the "
+          "RS flag, first %s", static_cast<unsigned long long>(row_wrong), static_cast<unsigned long long>(row_words),
+          static_cast<unsigned long long>(row_unprotected), static_cast<unsigned long long>(row_not_rs),
+          example.c_str());
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1140,6 +1234,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"early_departure_edge_3840", test_early_departure_edge_3840, Set::kCi},
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
+      {"rs_flush_last_row", test_rs_flush_last_row, Set::kCiFull},
   };
   return cases;
 }
