@@ -1212,6 +1212,93 @@ void test_rs_flush_last_row(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// ---------------------------------------------------------------------------
+// DEC_CFG writes around a period start
+
+// DEC_CFG is taken at each period start s, the arrival of the word that holds bit 0 of
+// row 0 of a new block. A write whose access phase is in cycle s leaves the old value for
+// that period. Each of 18 periods in a row gets a write with its access phase at s - 3 to
+// s + 14, alternately 0x01 and 0x21 (one pass, with and without the crossing veto). The
+// model takes each write after its access cycle, so a word that arrives in that cycle
+// still sees the old value. Counters are read at s + T_SCHED + 16 where no write of the
+// next period needs the bus then.
+void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
+  constexpr int kFirstOffset = -3;
+  constexpr int kLastOffset = 14;
+  Bench b(r, o, 60 * kFrame * 4);
+  loop_start(b, 4.5e-3);
+  b.write(DSN_REG_DEC_CFG, 0x01);
+  b.model->write_passes(1);
+  b.model->write_veto_passes(0);
+  run_frames(b, 8);
+
+  const int64_t first_block =
+      static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize)) + 2;
+  uint32_t value = 0x21;
+  uint64_t previous_start = 0;
+  uint64_t compared = 0;
+  int counter_reports = 0;
+  int misplaced = 0;
+  dsn::Counters snapshot;
+  for (int offset = kFirstOffset; offset <= kLastOffset; ++offset) {
+    const int64_t block = first_block + (offset - kFirstOffset);
+    const uint64_t word = period_start_word(b, block);
+    if (!b.run_until([&] { return b.line.words_out() + 64 >= word; }, 4 * kFrame, "period start")) return;
+    const uint64_t seen = b.line.words_out() - 1;
+    const uint64_t predicted = b.line.arrival_of_bit(seen * dsn::kWordBits) + (word - seen);
+
+    // Model counters of the previous period at T_SCHED, before this write
+    const bool have_previous = offset > kFirstOffset;
+    if (have_previous) {
+      b.run(previous_start + 496 - std::min(b.cycle(), previous_start + 496));
+      snapshot = b.model->counters();
+    }
+    // The two reads take cycles s' + 511 to s' + 514 of the previous period start s'
+    const int64_t read_from = static_cast<int64_t>(previous_start + 511) - static_cast<int64_t>(predicted);
+    const bool read_first = offset - 1 > read_from + 3;
+    const bool read_counters = have_previous && (read_first || offset < read_from);
+    auto read_previous = [&] {
+      b.run(previous_start + 511 - std::min(b.cycle(), previous_start + 511));
+      const uint32_t ones = b.read(DSN_REG_CORR_ONES);
+      const uint32_t zeros = b.read(DSN_REG_CORR_ZEROS);
+      ++compared;
+      if ((ones != snapshot.corrected_ones || zeros != snapshot.corrected_zeros) && counter_reports++ < 4)
+        r.fail("CORR_ONES and CORR_ZEROS read %u and %u at s + T_SCHED + 16 of the period at cycle %llu (write at "
+               "s %+d), model %llu and %llu", ones, zeros, static_cast<unsigned long long>(previous_start), offset - 1,
+               static_cast<unsigned long long>(snapshot.corrected_ones),
+               static_cast<unsigned long long>(snapshot.corrected_zeros));
+    };
+    if (read_counters && read_first) read_previous();
+
+    // Access phase in cycle s + offset
+    const uint64_t access = predicted + offset;
+    if (b.cycle() + 1 > access) {
+      r.fail("offset %d: the bench reached cycle %llu, past the setup cycle of the write", offset,
+             static_cast<unsigned long long>(b.cycle()));
+      return;
+    }
+    b.run(access - 1 - b.cycle());
+    b.write(DSN_REG_DEC_CFG, value);
+    b.model->write_passes(static_cast<int>(value & 0xF));
+    b.model->write_veto_passes(static_cast<int>(value >> 4));
+    value ^= 0x20;
+    if (read_counters && !read_first) read_previous();
+
+    b.run_until([&] { return b.line.words_out() > word; }, 64, "period start word");
+    const uint64_t start = b.line.arrival_of_bit(word * dsn::kWordBits);
+    if (start != predicted && misplaced++ < 4)
+      r.fail("offset %d: the period start came in cycle %llu, %llu predicted", offset,
+             static_cast<unsigned long long>(start), static_cast<unsigned long long>(predicted));
+    previous_start = start;
+  }
+  r.note("18 writes at offsets %d to %d from their period start, counters compared in %llu periods", kFirstOffset,
+         kLastOffset, static_cast<unsigned long long>(compared));
+  run_frames(b, 8);
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1235,6 +1322,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
       {"rs_flush_last_row", test_rs_flush_last_row, Set::kCiFull},
+      {"dec_cfg_write_offsets", test_dec_cfg_write_offsets, Set::kCi},
   };
   return cases;
 }
