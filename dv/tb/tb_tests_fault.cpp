@@ -67,12 +67,44 @@ void test_mf_lock_loss(Result& r, const RunOptions& o) {
   r.check((status & kLocked) == kLocked, "not locked again: STATUS 0x%02x", status);
 }
 
+// The far end restarts at MFAS 0 where MFAS 20 was due, with its frame where the old one
+// was. The receiver stays in frame, loses the multiframe lock after five mismatches,
+// flushes and locks again. Data, flags and counters are compared with the model.
+void mf_restart(Result& r, const RunOptions& o, double ber) {
+  Bench b(r, o, 90 * kFrame * 4);
+  loop_start(b, ber);
+  run_frames(b, 20);
+  stop_tx_at_frame_boundary(b);
+  r.check(b.tx.line_words() == 20 * kFrame, "transmit line stopped after %llu words, not at MFAS 20",
+          static_cast<unsigned long long>(b.tx.line_words()));
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.write(DSN_REG_CTRL, 0);
+  b.tx_ready = Pattern::always();
+  run_frames(b, 34);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked again 34 frames after the restart: STATUS 0x%02x", status);
+  r.check(b.model->counters().flushes >= 2 && b.model->counters().oof_events == 0,
+          "model saw %llu flushes and %llu OOF events, a flush at the restart and none out of frame expected",
+          static_cast<unsigned long long>(b.model->counters().flushes),
+          static_cast<unsigned long long>(b.model->counters().oof_events));
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+void test_mf_restart_ber0(Result& r, const RunOptions& o) { mf_restart(r, o, 0.0); }
+void test_mf_restart_ber2e3(Result& r, const RunOptions& o) { mf_restart(r, o, 2e-3); }
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
   static const std::vector<TestCase> cases = {
       {"tx_multiframe", test_tx_multiframe, Set::kCiLite},
       {"mf_lock_loss", test_mf_lock_loss, Set::kCi},
+      {"mf_restart_ber0", test_mf_restart_ber0, Set::kCi},
+      {"mf_restart_ber2e-3", test_mf_restart_ber2e3, Set::kCi},
   };
   return cases;
 }
