@@ -144,7 +144,7 @@ struct RxModel::Impl {
   // Aligner
   bool have_position = false;
   bool in_frame = false;
-  bool lof = false;
+  bool lof = true;  // set from reset until 16 frames in frame
   uint64_t frame_bit = 0;      // stream bit of the current frame start
   uint64_t next_word_bit = 0;  // stream bit of the next aligned word
   int word_in_frame = 0;
@@ -414,6 +414,8 @@ struct RxModel::Impl {
       ++raw_base;
     }
 
+    // The count in frame starts with the word after the confirming FAS, so LOF clears
+    // with the word that completes the FAS ending the 16th frame in frame
     if (in_frame) {
       ++in_frame_words;
       oof_words = 0;

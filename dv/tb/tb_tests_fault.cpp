@@ -1,5 +1,8 @@
 // Top-level tests: tests aimed at single faults
+#include <algorithm>
 #include <cstdio>
+#include <utility>
+#include <vector>
 
 #include "tb_test_util.h"
 
@@ -97,6 +100,63 @@ void mf_restart(Result& r, const RunOptions& o, double ber) {
 void test_mf_restart_ber0(Result& r, const RunOptions& o) { mf_restart(r, o, 0.0); }
 void test_mf_restart_ber2e3(Result& r, const RunOptions& o) { mf_restart(r, o, 2e-3); }
 
+// LOF from reset on a clean stream that starts at a frame boundary. The FAS of frame 1
+// confirms, so frames 1 to 16 are the first 16 frames in frame and the FAS of frame 17
+// ends them. STATUS.LOF must read 1 up to the arrival of the line word that completes
+// that FAS and 0 from a few cycles after it.
+void test_lof_clear_cycle(Result& r, const RunOptions& o) {
+  constexpr uint64_t kClearFrame = 17;
+  constexpr uint64_t kSettle = 16;
+  Bench b(r, o, 30 * kFrame * 4);
+  loop_start(b, 0.0);
+  const uint64_t fas_end = b.line.stream_bit_of_tx_word(kClearFrame * kFrame) + 47;
+  r.check((b.read(DSN_REG_STATUS) & DSN_STATUS_LOF_MASK) != 0, "STATUS.LOF clear after reset");
+
+  // The model's own clear, by arrival cycle
+  uint64_t model_clear = UINT64_MAX;
+  b.each_cycle = [&] {
+    if (model_clear == UINT64_MAX && !b.model->status().lof) model_clear = b.cycle();
+  };
+
+  // Back-to-back reads from two frames before the FAS to 64 words after it
+  std::vector<std::pair<uint64_t, bool>> reads;
+  b.run_until([&] { return b.line.words_out() + 2 * kFrame >= fas_end / dsn::kWordBits; }, 24 * kFrame * 2,
+              "two frames before the FAS of frame 17");
+  while (!b.line.has_arrived(fas_end + 64 * dsn::kWordBits)) {
+    const uint32_t status = b.read(DSN_REG_STATUS);
+    reads.emplace_back(b.cycle() - 1, (status & DSN_STATUS_LOF_MASK) != 0);
+  }
+  b.each_cycle = nullptr;
+  const uint64_t arrival = b.line.arrival_of_bit(fas_end);
+
+  uint64_t last_set = 0;
+  uint64_t first_clear = UINT64_MAX;
+  uint64_t early = 0;
+  uint64_t late = 0;
+  for (const auto& read : reads) {
+    if (read.second) last_set = std::max(last_set, read.first);
+    if (!read.second) first_clear = std::min(first_clear, read.first);
+    early += !read.second && read.first < arrival;
+    late += read.second && read.first >= arrival + kSettle;
+  }
+  r.note("FAS of frame %llu arrived in cycle %llu; model cleared LOF in cycle %llu; STATUS.LOF read 1 last in cycle "
+         "%llu and 0 first in cycle %llu, over %zu reads",
+         static_cast<unsigned long long>(kClearFrame), static_cast<unsigned long long>(arrival),
+         static_cast<unsigned long long>(model_clear), static_cast<unsigned long long>(last_set),
+         static_cast<unsigned long long>(first_clear), reads.size());
+  r.check(model_clear == arrival, "model cleared LOF in cycle %llu, the FAS that ends frame 16 arrived in cycle %llu",
+          static_cast<unsigned long long>(model_clear), static_cast<unsigned long long>(arrival));
+  r.check(early == 0, "STATUS.LOF read 0 in %llu reads before the FAS that ends the 16th frame in frame arrived, "
+          "first in cycle %llu, %lld cycles before it", static_cast<unsigned long long>(early),
+          static_cast<unsigned long long>(first_clear),
+          static_cast<long long>(arrival) - static_cast<long long>(first_clear));
+  r.check(late == 0, "STATUS.LOF read 1 in %llu reads %llu or more cycles after that FAS arrived, last in cycle %llu",
+          static_cast<unsigned long long>(late), static_cast<unsigned long long>(kSettle),
+          static_cast<unsigned long long>(last_set));
+  r.check(first_clear != UINT64_MAX && last_set > 0, "STATUS.LOF did not change over the reads");
+  finish_loop(r, b, false);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -105,6 +165,7 @@ const std::vector<TestCase>& fault_test_cases() {
       {"mf_lock_loss", test_mf_lock_loss, Set::kCi},
       {"mf_restart_ber0", test_mf_restart_ber0, Set::kCi},
       {"mf_restart_ber2e-3", test_mf_restart_ber2e3, Set::kCi},
+      {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
   };
   return cases;
 }

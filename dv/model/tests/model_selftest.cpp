@@ -1250,32 +1250,37 @@ void test_link_stop_and_overflow() {
 
 
 void test_link_fas_loss() {
-  // The FAS is damaged in frames 10 to 34; the position never changes
+  // The FAS is damaged in frames 20 to 44; the position never changes
   RxConfig rc = staircase_config();
   Link link(rc, "fas loss");
-  bool lof_seen = false, oof_seen = false;
+  bool oof_seen = false;
+  bool lof_before = true;  // set from reset
   int lof_raised_at = -1;
+  int lof_cleared_at = -1;
   for (int f = 0; f < 70; ++f) {
     std::vector<Word> payload(kPayloadWords);
     for (Word& w : payload)
       for (uint64_t& x : w.w) x = link.data.next();
     link.sent.push_back(payload);
     FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
-    if (f >= 10 && f < 35) line[0].w[0] ^= 0xFFull;  // 8 bit errors in the FAS
+    if (f >= 20 && f < 45) line[0].w[0] ^= 0xFFull;  // 8 bit errors in the FAS
     link.push_bits(line);
     const RxStatus st = link.rx.status();
     oof_seen |= !st.in_frame;
-    if (st.lof && !lof_seen) lof_raised_at = f;
-    lof_seen |= st.lof;
+    if (st.lof && !lof_before && lof_raised_at < 0) lof_raised_at = f;
+    if (!st.lof && lof_before && lof_cleared_at < 0) lof_cleared_at = f;
+    lof_before = st.lof;
   }
   link.finish();
   const Counters k = link.rx.counters();
   const RxStatus st = link.rx.status();
   const Delivery d = compare(link);
-  // OOF at the fifth bad FAS (frame 14), LOF 16 frame times later (frame 30)
-  check(oof_seen && k.oof_events == 1 && k.flushes == 1 && lof_raised_at == 30 && st.in_frame && !st.lof &&
-            d.bit_errors == 0 && d.frames >= 66,
-        "FAS lost for 25 frames: OOF, LOF at frame " + std::to_string(lof_raised_at) + ", same position kept (" +
+  // LOF from reset clears with the FAS of frame 17, which ends the 16th frame in frame. OOF
+  // comes at the fifth bad FAS (frame 24), LOF 16 frame times later (frame 40).
+  check(lof_cleared_at == 17 && oof_seen && k.oof_events == 1 && k.flushes == 1 && lof_raised_at == 40 &&
+            st.in_frame && !st.lof && d.bit_errors == 0 && d.frames >= 66,
+        "FAS lost for 25 frames: LOF from reset clear at frame " + std::to_string(lof_cleared_at) + ", OOF, LOF at frame " +
+            std::to_string(lof_raised_at) + ", same position kept (" +
             describe(d) + ")");
 }
 
