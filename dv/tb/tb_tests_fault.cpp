@@ -157,6 +157,54 @@ void test_lof_clear_cycle(Result& r, const RunOptions& o) {
   finish_loop(r, b, false);
 }
 
+// A build without the RS codec never sends RS frames. TX_MODE.MODE reads 0 and ignores
+// writes, as ERRINS does without the error inserter, so a transmit reset after a write of
+// 1 starts a staircase stream that announces staircase in overhead byte 7.
+void test_tx_mode_without_codec(Result& r, const RunOptions& o) {
+  Bench b(r, o, 40 * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  if (b.rs_built) throw Skip{"the RS codec is in this build (BUILD bit 0 is 1)"};
+  b.set_rx_force(2);
+  b.write(DSN_REG_TX_MODE, DSN_TX_MODE_MODE_MASK);
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.write(DSN_REG_CTRL, 0);
+  uint32_t mode = b.read(DSN_REG_TX_MODE);
+  r.check(mode == 0, "TX_MODE reads 0x%03x after a write of 1 and a transmit reset, 0 expected", mode);
+
+  // Mode byte of every frame on the line, descrambled
+  const uint8_t key = dsn::scrambler_keystream_bytes()[7];
+  uint64_t frames = 0;
+  uint64_t rs_bytes = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame) return;
+    ++frames;
+    rs_bytes += (data.byte(7) ^ key) != 0;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.start_rx_model(b.rx_config());
+  run_frames(b, 8);
+  mode = b.read(DSN_REG_TX_MODE);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check(mode == 0, "TX_MODE reads 0x%03x eight frames after the reset, 0 expected", mode);
+  r.check(!(status & DSN_STATUS_TX_RS_MASK), "STATUS 0x%02x shows transmit mode RS", status);
+  run_frames(b, 16);
+  // The run is too short for the steady-state rule, so every word is held to BER 0
+  finish_loop(r, b, false);
+  r.check(b.rule.payload_bit_errors() == 0, "%llu payload bit errors in the client words, 0 expected",
+          static_cast<unsigned long long>(b.rule.payload_bit_errors()));
+  r.note("%llu frames on the line, %llu with a mode byte other than 00", static_cast<unsigned long long>(frames),
+         static_cast<unsigned long long>(rs_bytes));
+  r.check(frames >= 24 && rs_bytes == 0, "%llu of %llu frames announce a mode other than staircase",
+          static_cast<unsigned long long>(rs_bytes), static_cast<unsigned long long>(frames));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -166,6 +214,7 @@ const std::vector<TestCase>& fault_test_cases() {
       {"mf_restart_ber0", test_mf_restart_ber0, Set::kCi},
       {"mf_restart_ber2e-3", test_mf_restart_ber2e3, Set::kCi},
       {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
+      {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
   };
   return cases;
 }
