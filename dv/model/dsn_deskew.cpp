@@ -53,6 +53,7 @@ struct DeskewModel::Impl {
     uint64_t next_bit = 0;  // stream bit of the next aligned lane word
     uint64_t frames = 0;    // lane frames begun since the position was taken
     int bad = 0;
+    bool leave = false;  // leaves its position at its next mark
     uint64_t oof_words = 0;
     uint64_t in_frame_words = 0;
     bool slipped = false;
@@ -201,10 +202,18 @@ struct DeskewModel::Impl {
       uint64_t marker = word.w[0] & kMarkerMask;
       if (s.in_frame) {
         const int errors = __builtin_popcountll(marker ^ images[s.logical]);
-        if (errors <= cfg.marker_tolerance) {
+        if (lane.leave) {
+          // Sent away by the receive aligner: the search starts after this mark
+          lane.leave = false;
+          lane.bad = 0;
+          s.in_frame = false;
+          restart_search(lane);
+          lane.scan_next = lane.next_bit + kMarkerBits;
+        } else if (errors <= cfg.marker_tolerance) {
           lane.bad = 0;
         } else if (++lane.bad >= cfg.oof_frames) {
           s.in_frame = false;
+          lane.leave = false;
           restart_search(lane);
         }
       }
@@ -407,6 +416,10 @@ bool DeskewModel::pop(Word& word) {
 }
 
 bool DeskewModel::lost() const { return impl_->lost; }
+
+void DeskewModel::release_lanes() {
+  for (auto& lane : impl_->lanes) lane.leave = lane.state.in_frame;
+}
 
 DeskewStatus DeskewModel::status() const { return impl_->status; }
 

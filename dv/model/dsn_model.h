@@ -504,6 +504,13 @@ struct RxConfig {
   bool first_block_column_flips = false;
   // Pass order by offset d; the specification's is 2, 0, 3, 1
   int pass_order[4] = {2, 0, 3, 1};
+  // Positions that do not decode
+  int fail_rows = 448;         // nonzero row components of a failed block
+  int fail_limit = 4;          // failures in a row that leave the position
+  int block_result_lag = 32;   // cycles after the freeze by which a block result counts
+  int rs_result_lag = 600;     // cycles after the last word of row 3 for an RS frame
+  // Four-lane mode: the failures send the lanes away instead of the aligner leaving
+  bool four_lane = false;
 };
 
 struct ClientOut {
@@ -550,6 +557,13 @@ struct Counters {
   uint64_t cut_periods = 0;
   uint64_t cut_ones = 0;
   uint64_t cut_zeros = 0;
+  // Decode results of blocks and RS frames, the OOF entries they caused, and the
+  // frame starts at which the design may leave or stay, because a result whose
+  // counting cycle is free decides it
+  uint64_t decode_passes = 0;
+  uint64_t decode_failures = 0;
+  uint64_t decode_exits = 0;
+  uint64_t decode_unsure = 0;
 };
 
 struct RxStatus {
@@ -587,6 +601,9 @@ class RxModel {
   void write_rx_mode_force(int value);
   // The deskew unit lost its lock after the words pushed so far
   void force_out_of_frame();
+  // Four-lane mode: the failure count reached its limit since the last call, so
+  // the lane aligners must leave their positions
+  bool take_lane_release();
 
   // Inner window, for the harness
   const StaircaseWindow& window() const;
@@ -672,6 +689,9 @@ class DeskewModel {
   void push(uint64_t cycle, uint32_t valid, const Word& data);
   // The frame-aligned word completed in the last push, in logical lane order
   bool pop(Word& word);
+  // Every lane in frame leaves its position at its next mark, after the receive
+  // aligner counted too many frames that do not decode
+  void release_lanes();
   // Lock was lost in the last push, so the receive aligner goes out of frame
   bool lost() const;
   DeskewStatus status() const;

@@ -154,6 +154,17 @@ struct RxModel::Impl {
   uint64_t oof_words = 0;
   uint64_t in_frame_words = 0;
 
+  // Decode results since the failure count was last cleared, by counting cycle
+  struct DecodeResult {
+    uint64_t cycle;
+    int lag;  // the design may count it up to this many cycles later
+    bool fail;
+  };
+  std::vector<DecodeResult> results;
+  int carried_failures = 0;  // from before the clear, which the design may count after it
+  bool lanes_released = false;
+  bool release_pending = false;
+
   // Multiframe lock
   bool mf_locked = false;
   bool last_mfas_valid = false;
@@ -203,6 +214,7 @@ struct RxModel::Impl {
     bool bad_free = false;
     bool row_decoded[kFrameRows] = {false, false, false, false};
     bool row_uncorrectable[kFrameRows] = {false, false, false, false};
+    int uncorrectable_codewords = 0;
     int next_client = 0;
     uint64_t departed_words = 0;
     uint64_t last_departure[kFrameWords];
@@ -247,6 +259,7 @@ struct RxModel::Impl {
     int64_t newest;  // k
     int passes;
     int veto;
+    bool frozen = false;  // its freezes are done
   };
   std::deque<Period> periods;
 
@@ -318,6 +331,7 @@ struct RxModel::Impl {
     mode_known = false;
     votes_rs = votes_sc = 0;
     chain_start_block = -1;
+    clear_failures();
   }
 
   // Every flip of a period lands by s + T_SCHED - F_LEAD. A flush before that
@@ -381,6 +395,7 @@ struct RxModel::Impl {
   // is a new one and flushes the window
   void force_out_of_frame() {
     if (in_frame) ++counters.oof_events;
+    clear_failures();
     in_frame = false;
     have_position = false;
     bad_fas = 0;
@@ -395,7 +410,10 @@ struct RxModel::Impl {
     const bool same = have_position && b >= frame_bit && (b - frame_bit) % kFrameBits == 0;
     in_frame = true;
     bad_fas = 0;
-    if (same) return;
+    if (same) {
+      clear_failures();
+      return;
+    }
     // The new frame starts at b; words already built at the old place stay
     flush();
     have_position = true;
@@ -454,7 +472,7 @@ struct RxModel::Impl {
     Word plain = raw_aligned;
     plain ^= keystream()[i];
 
-    if (i == 0) frame_start(raw_aligned, plain);
+    if (i == 0) frame_start(cycle, raw_aligned, plain);
 
     // Window memory: a word still stored 2,560 words back leaves early
     StoredWord sw;
@@ -492,12 +510,12 @@ struct RxModel::Impl {
       // RS: a frame row is decoded when its last word has arrived
       for (int r = 0; r < kFrameRows; ++r) {
         const int last = ((r + 1) * kRowBytes - 1) / kWordBytes;
-        if (i == last && fr.mode_known && fr.mode == Mode::kRs) decode_rs_row(sw.frame, r);
+        if (i == last && fr.mode_known && fr.mode == Mode::kRs) decode_rs_row(cycle, sw.frame, r);
       }
     }
   }
 
-  void frame_start(const Word& raw_aligned, const Word& plain) {
+  void frame_start(uint64_t cycle, const Word& raw_aligned, const Word& plain) {
     ++counters.frames_in;
 
     // Frame time ends
@@ -516,16 +534,25 @@ struct RxModel::Impl {
     sd_threshold = cfg.sd_threshold;
     sd_frames = cfg.sd_frames;
 
-    // Alignment word in frame
+    // Alignment word in frame. A position whose frames do not decode is left at
+    // this FAS too, and the search then goes on from the bit after it, also when
+    // the FAS is the fifth bad one.
     if (in_frame) {
+      const bool undecodable = !cfg.four_lane && failures_reached(cycle);
       const int errors = __builtin_popcountll((extract_bits(raw_aligned, raw_aligned, 0, kFasBits)) ^ kFasValue);
+      bool leave = undecodable;
       if (errors <= cfg.fas_tolerance) {
         bad_fas = 0;
       } else if (++bad_fas >= cfg.oof_frames) {
+        leave = true;
+      }
+      if (leave) {
         in_frame = false;
         ++counters.oof_events;
+        if (undecodable) ++counters.decode_exits;
+        clear_failures();
         candidates.clear();
-        search_from = raw_count * kWordBits;
+        search_from = undecodable ? frame_bit + kFasBits : raw_count * kWordBits;
       }
     }
 
@@ -668,7 +695,7 @@ struct RxModel::Impl {
   // A pending period runs once set k is complete or C_WAIT has passed
   void run_periods(uint64_t t) {
     while (!periods.empty()) {
-      const Period& p = periods.front();
+      Period& p = periods.front();
       auto it = blocks.find(p.newest);
       const bool complete = it != blocks.end() && it->second.complete && it->second.complete_arrival <= p.start + cfg.c_wait;
       if (!complete && t < p.start + cfg.c_wait) return;
@@ -677,14 +704,36 @@ struct RxModel::Impl {
     }
   }
 
-  void execute(const Period& p, bool newest_complete) {
-    const int64_t k = p.newest;
-    // Freezing
+  // Freezes of a period, done at its start so that the results of the blocks are
+  // known at the frame starts that follow
+  void freeze_for(Period& p) {
+    if (p.frozen) return;
+    p.frozen = true;
     for (auto& kv : blocks) {
       if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
-      if (kv.first <= k - 4 || by_time) freeze_block(kv.first, p.start);
+      if (kv.first <= p.newest - 4 || by_time) freeze_block(kv.first, p.start);
     }
+  }
+
+  // Freezes due by `t`: period starts, then blocks whose row flags are taken. A
+  // block that passes its F_LEAD point takes no flip after it, and every period
+  // that could land one before it has run.
+  void settle_freezes(uint64_t t) {
+    for (Period& p : periods) {
+      if (p.start > t) break;
+      freeze_for(p);
+    }
+    for (auto& kv : blocks) {
+      BlockRec& b = kv.second;
+      if (!b.in_window || b.retired || b.frozen || b.rows_taken || !b.decoded) continue;
+      if (lead_cycle(b) <= t) take_rows(kv.first, lead_cycle(b));
+    }
+  }
+
+  void execute(Period& p, bool newest_complete) {
+    const int64_t k = p.newest;
+    freeze_for(p);
     WindowConfig wc = window.config();
     wc.passes = p.passes;
     wc.veto_passes = p.veto;
@@ -721,6 +770,58 @@ struct RxModel::Impl {
     BlockRec& b = blocks[g];
     take_rows(g, std::min(period_start, lead_cycle(b)));
     b.frozen = true;
+  }
+
+  // Positions that do not decode -----------------------------------------------------
+
+  void add_result(uint64_t cycle, int lag, bool fail) {
+    ++(fail ? counters.decode_failures : counters.decode_passes);
+    if (!in_frame) return;
+    DecodeResult result{cycle, lag, fail};
+    auto at = results.end();
+    while (at != results.begin() && (at - 1)->cycle > cycle) --at;
+    results.insert(at, result);
+    if (cfg.four_lane && !lanes_released && failures_reached(UINT64_MAX)) {
+      lanes_released = true;
+      release_pending = true;
+    }
+  }
+
+  // The design may count a result before the clear or after it, so the failures
+  // at the end of the results that it may still count are carried
+  void clear_failures() {
+    int carried = 0;
+    for (const DecodeResult& result : results) {
+      if (result.cycle + result.lag < now) continue;
+      carried = result.fail ? carried + 1 : 0;
+    }
+    carried_failures = carried;
+    results.clear();
+    lanes_released = false;
+  }
+
+  // Whether the count has reached its limit at cycle t. The model counts every
+  // result in its own cycle. When a result that the design may count later,
+  // or a failure carried over a clear, would change the answer, the frame start
+  // is counted as unsure.
+  bool failures_reached(uint64_t t) {
+    size_t sure = 0;
+    while (sure < results.size() && results[sure].cycle + results[sure].lag < t) ++sure;
+    size_t possible = sure;
+    while (possible < results.size() && results[possible].cycle <= t) ++possible;
+    bool any_reached = false;
+    bool any_short = false;
+    for (size_t n = sure; n <= possible; ++n) {
+      int run = 0;
+      while (run < static_cast<int>(n) && results[n - 1 - run].fail) ++run;
+      const int most = run == static_cast<int>(n) ? run + carried_failures : run;
+      (run >= cfg.fail_limit ? any_reached : any_short) = true;
+      (most >= cfg.fail_limit ? any_reached : any_short) = true;
+    }
+    if (any_reached && any_short && t != UINT64_MAX) ++counters.decode_unsure;
+    int run = 0;
+    while (run < static_cast<int>(possible) && results[possible - 1 - run].fail) ++run;
+    return run >= cfg.fail_limit;
   }
 
   // Line stops -------------------------------------------------------------------
@@ -762,7 +863,12 @@ struct RxModel::Impl {
     b.freeze_cycle = freeze_cycle;
     b.rows = window.nonzero_components(g);
     b.clean = true;
-    for (uint8_t f : b.rows) b.clean &= f == 0;
+    int nonzero = 0;
+    for (uint8_t f : b.rows) {
+      b.clean &= f == 0;
+      nonzero += f != 0;
+    }
+    add_result(freeze_cycle, cfg.block_result_lag, nonzero >= cfg.fail_rows);
   }
 
   // Row flags and protection are taken F_LEAD cycles before the first word of
@@ -828,7 +934,7 @@ struct RxModel::Impl {
 
   // RS ---------------------------------------------------------------------------
 
-  void decode_rs_row(int64_t frame, int r) {
+  void decode_rs_row(uint64_t cycle, int64_t frame, int r) {
     FrameRec& fr = frames[frame];
     std::vector<uint8_t> row(kRowBytes);
     for (int j = 0; j < kRowBytes; ++j) {
@@ -844,8 +950,13 @@ struct RxModel::Impl {
     for (int i = 0; i < kRsInterleave; ++i)
       if (!res[i].ok) {
         fr.row_uncorrectable[r] = true;
+        ++fr.uncorrectable_codewords;
         ++counters.uncorrectable_codewords;
       }
+    bool all_rows = true;
+    for (bool decoded : fr.row_decoded) all_rows &= decoded;
+    if (r == kFrameRows - 1 && all_rows)
+      add_result(cycle, cfg.rs_result_lag, fr.uncorrectable_codewords == kFrameRows * kRsInterleave);
     for (int j = 0; j < kRowBytes; ++j) {
       const uint8_t diff = row[j] ^ before[j];
       if (!diff) continue;
@@ -1001,6 +1112,7 @@ struct RxModel::Impl {
 
   void advance(uint64_t t) {
     run_periods(t);
+    settle_freezes(t);
     depart(t);
     release_blocks();
     now = t;
@@ -1067,6 +1179,12 @@ RxStatus RxModel::status() const {
 const RxConfig& RxModel::config() const { return impl_->cfg; }
 
 void RxModel::force_out_of_frame() { impl_->force_out_of_frame(); }
+
+bool RxModel::take_lane_release() {
+  const bool pending = impl_->release_pending;
+  impl_->release_pending = false;
+  return pending;
+}
 
 void RxModel::write_passes(int passes) { impl_->passes_reg = passes; }
 void RxModel::write_veto_passes(int passes) { impl_->veto_reg = passes; }

@@ -191,6 +191,7 @@ void Bench::tick() {
     }
     ClientOut out;
     while (model->pop(out)) rx.expect(out);
+    if (deskew && model->take_lane_release()) deskew->release_lanes();
   }
 
   rx_valid = top_->rx_client_tvalid_o;
@@ -347,6 +348,7 @@ dsn::RxConfig Bench::rx_config() const {
   config.force_mode = rx_force >= 2;
   config.forced_mode = rx_force == 3 ? Mode::kRs : Mode::kStaircase;
   if (line.four_lanes()) config.d_rx += deskew_delay;
+  config.four_lane = line.four_lanes();
   return config;
 }
 

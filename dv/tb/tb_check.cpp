@@ -216,6 +216,7 @@ const PayloadPlace* ClientHistory::find(const Word& word) const {
 void ClientSource::drive(uint64_t cycle, bool& valid, Word& data) {
   if (!holding_ && pattern_.next(cycle)) {
     current_ = random_word(rng_);
+    if (shape) shape(current_);
     holding_ = true;
   }
   valid = holding_;

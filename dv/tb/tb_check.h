@@ -104,6 +104,8 @@ class ClientSource {
   void set_pattern(const Pattern& p) { pattern_ = p; }
   // Inputs for this cycle
   void drive(uint64_t cycle, bool& valid, Word& data);
+  // Changes each new word before it is presented
+  std::function<void(Word&)> shape;
   // The DUT took the word presented this cycle
   void taken() { holding_ = false; }
   bool valid() const { return holding_; }

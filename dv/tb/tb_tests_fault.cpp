@@ -6,6 +6,8 @@
 
 #include "tb_test_util.h"
 
+#include "Vdsn_fec.h"
+
 namespace tb {
 
 namespace {
@@ -205,6 +207,120 @@ void test_tx_mode_without_codec(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// The far end's client places, after scrambling, the FAS and a byte that counts like the
+// MFAS at payload word 10 of every frame, which is frame byte 656 of row 0. Frame 0 takes
+// no client word, because the client starts after the framer has begun it, and every
+// later frame takes 238, so client word n lands in frame 1 + n / 238 as payload word
+// n mod 238. The receiver leaves its reset a few words into a frame, after the true FAS
+// and before the image, so it goes in frame on the image.
+//
+// The image's frames do not decode. With the receiver in frame on the image from the
+// start frame s0 + 1 and locked at s0 + 2, the first whole block is not decoded and the
+// next four fail. The fourth of them starts by s0 + 12 and freezes about five periods
+// later, by s0 + 22. The aligner leaves at the next FAS of the image, and the true FAS
+// follows within a frame and confirms a frame later, so the receiver is in frame on the
+// true position by s0 + 25. Its first payload word is then delivered L + D_RX cycles
+// after the arrival of its last byte.
+void test_fas_image_payload(Result& r, const RunOptions& o) {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
+  constexpr uint64_t kRecoverFrames = 25;
+  constexpr uint64_t kFrames = 44;
+  Bench b(r, o, (kFrames + 60) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  b.set_rx_force(2);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  b.client.shape = [&](Word& word) {
+    const uint64_t sequence = b.history.size();
+    if (sequence % dsn::kPayloadWords != kImageWord) return;
+    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
+    for (int i = 0; i < 6; ++i) word.set_byte(i, key[kImageByte + i] ^ fas[i]);
+    // The receiver descrambles the byte after the image as an MFAS, with the scrambler
+    // byte of frame byte 6
+    word.set_byte(6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>((frame + 37) % dsn::kMfFrames));
+  };
+  // Frames whose line word 10 carries the image, from frame 1 on
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++line_frames;
+    bool image = true;
+    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
+    images += image;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.run(300);
+  b.tx_ready = Pattern::always();
+  b.run_until([&] { return b.line.words_out() >= 2 * kFrame + 1; }, 4 * kFrame, "frame 2 on the line");
+  b.write(DSN_REG_CTRL, 0);
+  b.run(2);
+  const uint64_t start_word = b.line.words_out();
+  const uint64_t start_cycle = b.cycle();
+  b.start_rx_model(b.rx_config());
+  r.check(start_word % kFrame < static_cast<uint64_t>(kImageWord),
+          "the receiver started at word %llu of a frame, after the image", static_cast<unsigned long long>(start_word % kFrame));
+
+  // Client words that carry the far end's data, and the first of them
+  uint64_t words = 0;
+  uint64_t far_end = 0;
+  uint64_t other_after = 0;
+  uint64_t first_far_end = UINT64_MAX;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{b.top()->rx_client_tdata_o[2 * i]} | uint64_t{b.top()->rx_client_tdata_o[2 * i + 1]} << 32;
+    ++words;
+    if (b.history.find(data)) {
+      ++far_end;
+      first_far_end = std::min(first_far_end, b.cycle());
+    } else if (first_far_end != UINT64_MAX) {
+      ++other_after;
+    }
+  };
+  run_frames(b, kFrames);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  b.each_cycle = nullptr;
+  const dsn::RxStatus model = b.model->status();
+  const dsn::Counters counters = b.model->counters();
+  const uint64_t bound = start_cycle + kRecoverFrames * kFrame + b.latency + b.d_rx + kFrame;
+  r.note("receiver started at line word %llu in cycle %llu; %llu client words, %llu of them the far end's data, the "
+         "first in cycle %llu (bound %llu), %llu others after it; STATUS 0x%02x; model in frame %d at bit offset %d, "
+         "%llu failed and %llu passed decode results, %llu exits",
+         static_cast<unsigned long long>(start_word), static_cast<unsigned long long>(start_cycle),
+         static_cast<unsigned long long>(words), static_cast<unsigned long long>(far_end),
+         static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+         static_cast<unsigned long long>(other_after), status, model.in_frame, model.bit_offset,
+         static_cast<unsigned long long>(counters.decode_failures),
+         static_cast<unsigned long long>(counters.decode_passes),
+         static_cast<unsigned long long>(counters.decode_exits));
+  r.check(images == line_frames && images >= kFrames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(model.in_frame && model.mf_locked && model.bit_offset == 0 && counters.decode_exits == 1,
+          "model ends in frame %d, multiframe lock %d, at bit offset %d after %llu exits, the true frame at offset 0 "
+          "after one exit expected", model.in_frame, model.mf_locked, model.bit_offset,
+          static_cast<unsigned long long>(counters.decode_exits));
+  // The model places the exit exactly only when no result falls near a frame start
+  r.check(counters.decode_unsure == 0, "the model cannot place the exit: %llu frame starts unsure",
+          static_cast<unsigned long long>(counters.decode_unsure));
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(first_far_end <= bound && other_after == 0,
+          "first client word of the far end's data in cycle %llu, by cycle %llu expected; %llu of %llu client words "
+          "carry the far end's data, %llu other words after the first of them",
+          static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(words),
+          static_cast<unsigned long long>(other_after));
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -215,6 +331,7 @@ const std::vector<TestCase>& fault_test_cases() {
       {"mf_restart_ber2e-3", test_mf_restart_ber2e3, Set::kCi},
       {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
       {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
+      {"fas_image_payload", test_fas_image_payload, Set::kCi},
   };
   return cases;
 }

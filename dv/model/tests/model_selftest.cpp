@@ -1249,6 +1249,72 @@ void test_link_stop_and_overflow() {
 }
 
 
+// Payload word 10 of every frame carries, on the line, the FAS and a byte that
+// counts like the MFAS. The receiver starts after the true FAS of frame 0, so it
+// takes the image first. Its frames do not decode, so it leaves the image after
+// four failed blocks, finds the true FAS and holds it to the end.
+void test_link_fas_image() {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = kOhBytes + kImageWord * kWordBytes;
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  const std::vector<uint8_t>& key = scrambler_keystream_bytes();
+  Link link(staircase_config(), "fas image");
+  int image_frames = 0;
+  int true_from = -1;
+  for (int f = 0; f < 60; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    for (int i = 0; i < 6; ++i) payload[kImageWord].set_byte(i, key[kImageByte + i] ^ fas[i]);
+    payload[kImageWord].set_byte(6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>((f + 37) % kMfFrames));
+    link.sent.push_back(payload);
+    const FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    for (int i = f == 0 ? 2 : 0; i < kFrameWords; ++i) link.push_word(line[i]);
+    const RxStatus st = link.rx.status();
+    if (st.in_frame && st.mf_locked && st.bit_offset == 128) image_frames = f;
+    if (st.in_frame && st.mf_locked && st.bit_offset == 0 && true_from < 0) true_from = f;
+  }
+  link.finish();
+  const Counters k = link.rx.counters();
+  const RxStatus st = link.rx.status();
+  int far_end = 0;
+  for (const ClientOut& c : link.got)
+    for (const auto& frame : link.sent)
+      if (std::find(frame.begin(), frame.end(), c.data) != frame.end()) {
+        ++far_end;
+        break;
+      }
+  check(image_frames > 0 && true_from > image_frames && true_from <= 30 && st.in_frame && st.mf_locked &&
+            st.bit_offset == 0 && k.decode_exits == 1 && k.decode_unsure == 0 && k.oof_events == 1 &&
+            k.flushes == 2 && far_end > 25 * kPayloadWords,
+        "FAS image in the payload: locked on it up to frame " + std::to_string(image_frames) +
+            ", on the true FAS from frame " + std::to_string(true_from) + ", " + std::to_string(k.decode_failures) +
+            " failed and " + std::to_string(k.decode_passes) + " passed results, exits " +
+            std::to_string(k.decode_exits) + ", unsure " + std::to_string(k.decode_unsure) + ", OOF " +
+            std::to_string(k.oof_events) + ", flushes " + std::to_string(k.flushes) + ", " +
+            std::to_string(far_end) + " client words of the far end");
+}
+
+// A receiver forced to RS on a staircase stream finds every codeword uncorrectable, so
+// every frame fails. It leaves the position after four, finds the same FAS again with no
+// flush, and goes on so. The 600 cycles in which an RS result may be counted span
+// several frame starts, so the model cannot place these exits exactly.
+void test_link_rs_undecodable() {
+  RxConfig rc = staircase_config();
+  rc.forced_mode = Mode::kRs;
+  Link link(rc, "rs undecodable");
+  for (int f = 0; f < 40; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Counters k = link.rx.counters();
+  const RxStatus st = link.rx.status();
+  check(k.decode_exits >= 3 && k.oof_events == k.decode_exits && k.flushes == 1 && k.decode_passes == 0 &&
+            k.decode_failures >= 12 && k.decode_unsure > 0 && st.bit_offset == 0,
+        "RS decoding of a staircase stream: " + std::to_string(k.decode_failures) + " failed and " +
+            std::to_string(k.decode_passes) + " passed frames, exits " + std::to_string(k.decode_exits) +
+            ", OOF " + std::to_string(k.oof_events) + ", flushes " + std::to_string(k.flushes) + ", unsure " +
+            std::to_string(k.decode_unsure));
+}
+
 void test_link_fas_loss() {
   // The FAS is damaged in frames 20 to 44; the position never changes
   RxConfig rc = staircase_config();
@@ -1775,6 +1841,8 @@ int main() {
   test_link_first_block();
   test_link_lof_half_decoded();
   test_link_fas_loss();
+  test_link_fas_image();
+  test_link_rs_undecodable();
   test_link_stop_and_overflow();
   test_link_line_stop();
   test_link_freeze_then_stop();
