@@ -159,6 +159,7 @@ struct RxModel::Impl {
     uint64_t cycle;
     int lag;  // the design may count it up to this many cycles later
     bool fail;
+    bool rs;
   };
   std::vector<DecodeResult> results;
   int carried_failures = 0;  // from before the clear, which the design may count after it
@@ -774,13 +775,18 @@ struct RxModel::Impl {
 
   // Positions that do not decode -----------------------------------------------------
 
-  void add_result(uint64_t cycle, int lag, bool fail) {
+  void add_result(uint64_t cycle, int lag, bool fail, bool rs) {
     ++(fail ? counters.decode_failures : counters.decode_passes);
     if (!in_frame) return;
-    DecodeResult result{cycle, lag, fail};
     auto at = results.end();
     while (at != results.begin() && (at - 1)->cycle > cycle) --at;
-    results.insert(at, result);
+    // A block and an RS frame counted in one cycle, around a mode switch, are one
+    // result that fails only when both fail
+    if (at != results.begin() && (at - 1)->cycle == cycle && (at - 1)->rs != rs) {
+      (at - 1)->fail &= fail;
+    } else {
+      results.insert(at, DecodeResult{cycle, lag, fail, rs});
+    }
     if (cfg.four_lane && !lanes_released && failures_reached(UINT64_MAX)) {
       lanes_released = true;
       release_pending = true;
@@ -868,7 +874,7 @@ struct RxModel::Impl {
       b.clean &= f == 0;
       nonzero += f != 0;
     }
-    add_result(freeze_cycle, cfg.block_result_lag, nonzero >= cfg.fail_rows);
+    add_result(freeze_cycle, cfg.block_result_lag, nonzero >= cfg.fail_rows, false);
   }
 
   // Row flags and protection are taken F_LEAD cycles before the first word of
@@ -956,7 +962,7 @@ struct RxModel::Impl {
     bool all_rows = true;
     for (bool decoded : fr.row_decoded) all_rows &= decoded;
     if (r == kFrameRows - 1 && all_rows)
-      add_result(cycle, cfg.rs_result_lag, fr.uncorrectable_codewords == kFrameRows * kRsInterleave);
+      add_result(cycle, cfg.rs_result_lag, fr.uncorrectable_codewords == kFrameRows * kRsInterleave, true);
     for (int j = 0; j < kRowBytes; ++j) {
       const uint8_t diff = row[j] ^ before[j];
       if (!diff) continue;
