@@ -1,7 +1,12 @@
 // Top-level tests: tests aimed at single faults
+#include <algorithm>
 #include <cstdio>
+#include <utility>
+#include <vector>
 
 #include "tb_test_util.h"
+
+#include "Vdsn_fec.h"
 
 namespace tb {
 
@@ -67,12 +72,266 @@ void test_mf_lock_loss(Result& r, const RunOptions& o) {
   r.check((status & kLocked) == kLocked, "not locked again: STATUS 0x%02x", status);
 }
 
+// The far end restarts at MFAS 0 where MFAS 20 was due, with its frame where the old one
+// was. The receiver stays in frame, loses the multiframe lock after five mismatches,
+// flushes and locks again. Data, flags and counters are compared with the model.
+void mf_restart(Result& r, const RunOptions& o, double ber) {
+  Bench b(r, o, 90 * kFrame * 4);
+  loop_start(b, ber);
+  run_frames(b, 20);
+  stop_tx_at_frame_boundary(b);
+  r.check(b.tx.line_words() == 20 * kFrame, "transmit line stopped after %llu words, not at MFAS 20",
+          static_cast<unsigned long long>(b.tx.line_words()));
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.write(DSN_REG_CTRL, 0);
+  b.tx_ready = Pattern::always();
+  run_frames(b, 34);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked again 34 frames after the restart: STATUS 0x%02x", status);
+  r.check(b.model->counters().flushes >= 2 && b.model->counters().oof_events == 0,
+          "model saw %llu flushes and %llu OOF events, a flush at the restart and none out of frame expected",
+          static_cast<unsigned long long>(b.model->counters().flushes),
+          static_cast<unsigned long long>(b.model->counters().oof_events));
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+void test_mf_restart_ber0(Result& r, const RunOptions& o) { mf_restart(r, o, 0.0); }
+void test_mf_restart_ber2e3(Result& r, const RunOptions& o) { mf_restart(r, o, 2e-3); }
+
+// LOF from reset on a clean stream that starts at a frame boundary. The FAS of frame 1
+// confirms, so frames 1 to 16 are the first 16 frames in frame and the FAS of frame 17
+// ends them. STATUS.LOF must read 1 up to the arrival of the line word that completes
+// that FAS and 0 from a few cycles after it.
+void test_lof_clear_cycle(Result& r, const RunOptions& o) {
+  constexpr uint64_t kClearFrame = 17;
+  constexpr uint64_t kSettle = 16;
+  Bench b(r, o, 30 * kFrame * 4);
+  loop_start(b, 0.0);
+  const uint64_t fas_end = b.line.stream_bit_of_tx_word(kClearFrame * kFrame) + 47;
+  r.check((b.read(DSN_REG_STATUS) & DSN_STATUS_LOF_MASK) != 0, "STATUS.LOF clear after reset");
+
+  // The model's own clear, by arrival cycle
+  uint64_t model_clear = UINT64_MAX;
+  b.each_cycle = [&] {
+    if (model_clear == UINT64_MAX && !b.model->status().lof) model_clear = b.cycle();
+  };
+
+  // Back-to-back reads from two frames before the FAS to 64 words after it
+  std::vector<std::pair<uint64_t, bool>> reads;
+  b.run_until([&] { return b.line.words_out() + 2 * kFrame >= fas_end / dsn::kWordBits; }, 24 * kFrame * 2,
+              "two frames before the FAS of frame 17");
+  while (!b.line.has_arrived(fas_end + 64 * dsn::kWordBits)) {
+    const uint32_t status = b.read(DSN_REG_STATUS);
+    reads.emplace_back(b.cycle() - 1, (status & DSN_STATUS_LOF_MASK) != 0);
+  }
+  b.each_cycle = nullptr;
+  const uint64_t arrival = b.line.arrival_of_bit(fas_end);
+
+  uint64_t last_set = 0;
+  uint64_t first_clear = UINT64_MAX;
+  uint64_t early = 0;
+  uint64_t late = 0;
+  for (const auto& read : reads) {
+    if (read.second) last_set = std::max(last_set, read.first);
+    if (!read.second) first_clear = std::min(first_clear, read.first);
+    early += !read.second && read.first < arrival;
+    late += read.second && read.first >= arrival + kSettle;
+  }
+  r.note("FAS of frame %llu arrived in cycle %llu; model cleared LOF in cycle %llu; STATUS.LOF read 1 last in cycle "
+         "%llu and 0 first in cycle %llu, over %zu reads",
+         static_cast<unsigned long long>(kClearFrame), static_cast<unsigned long long>(arrival),
+         static_cast<unsigned long long>(model_clear), static_cast<unsigned long long>(last_set),
+         static_cast<unsigned long long>(first_clear), reads.size());
+  r.check(model_clear == arrival, "model cleared LOF in cycle %llu, the FAS that ends frame 16 arrived in cycle %llu",
+          static_cast<unsigned long long>(model_clear), static_cast<unsigned long long>(arrival));
+  r.check(early == 0, "STATUS.LOF read 0 in %llu reads before the FAS that ends the 16th frame in frame arrived, "
+          "first in cycle %llu, %lld cycles before it", static_cast<unsigned long long>(early),
+          static_cast<unsigned long long>(first_clear),
+          static_cast<long long>(arrival) - static_cast<long long>(first_clear));
+  r.check(late == 0, "STATUS.LOF read 1 in %llu reads %llu or more cycles after that FAS arrived, last in cycle %llu",
+          static_cast<unsigned long long>(late), static_cast<unsigned long long>(kSettle),
+          static_cast<unsigned long long>(last_set));
+  r.check(first_clear != UINT64_MAX && last_set > 0, "STATUS.LOF did not change over the reads");
+  finish_loop(r, b, false);
+}
+
+// A build without the RS codec never sends RS frames. TX_MODE.MODE reads 0 and ignores
+// writes, as ERRINS does without the error inserter, so a transmit reset after a write of
+// 1 starts a staircase stream that announces staircase in overhead byte 7.
+void test_tx_mode_without_codec(Result& r, const RunOptions& o) {
+  Bench b(r, o, 40 * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  if (b.rs_built) throw Skip{"the RS codec is in this build (BUILD bit 0 is 1)"};
+  b.set_rx_force(2);
+  b.write(DSN_REG_TX_MODE, DSN_TX_MODE_MODE_MASK);
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.write(DSN_REG_CTRL, 0);
+  uint32_t mode = b.read(DSN_REG_TX_MODE);
+  r.check(mode == 0, "TX_MODE reads 0x%03x after a write of 1 and a transmit reset, 0 expected", mode);
+
+  // Mode byte of every frame on the line, descrambled
+  const uint8_t key = dsn::scrambler_keystream_bytes()[7];
+  uint64_t frames = 0;
+  uint64_t rs_bytes = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame) return;
+    ++frames;
+    rs_bytes += (data.byte(7) ^ key) != 0;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.start_rx_model(b.rx_config());
+  run_frames(b, 8);
+  mode = b.read(DSN_REG_TX_MODE);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check(mode == 0, "TX_MODE reads 0x%03x eight frames after the reset, 0 expected", mode);
+  r.check(!(status & DSN_STATUS_TX_RS_MASK), "STATUS 0x%02x shows transmit mode RS", status);
+  run_frames(b, 16);
+  // The run is too short for the steady-state rule, so every word is held to BER 0
+  finish_loop(r, b, false);
+  r.check(b.rule.payload_bit_errors() == 0, "%llu payload bit errors in the client words, 0 expected",
+          static_cast<unsigned long long>(b.rule.payload_bit_errors()));
+  r.note("%llu frames on the line, %llu with a mode byte other than 00", static_cast<unsigned long long>(frames),
+         static_cast<unsigned long long>(rs_bytes));
+  r.check(frames >= 24 && rs_bytes == 0, "%llu of %llu frames announce a mode other than staircase",
+          static_cast<unsigned long long>(rs_bytes), static_cast<unsigned long long>(frames));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// The far end's client places, after scrambling, the FAS and a byte that counts like the
+// MFAS at payload word 10 of every frame, which is frame byte 656 of row 0. Frame 0 takes
+// no client word, because the client starts after the framer has begun it, and every
+// later frame takes 238, so client word n lands in frame 1 + n / 238 as payload word
+// n mod 238. The receiver leaves its reset a few words into a frame, after the true FAS
+// and before the image, so it goes in frame on the image.
+//
+// The image's frames do not decode. With the receiver in frame on the image from the
+// start frame s0 + 1 and locked at s0 + 2, the first whole block is not decoded and the
+// next four fail. The fourth of them starts by s0 + 12 and freezes about five periods
+// later, by s0 + 22. The aligner leaves at the next FAS of the image, and the true FAS
+// follows within a frame and confirms a frame later, so the receiver is in frame on the
+// true position by s0 + 25. Its first payload word is then delivered L + D_RX cycles
+// after the arrival of its last byte.
+void test_fas_image_payload(Result& r, const RunOptions& o) {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
+  constexpr uint64_t kRecoverFrames = 25;
+  constexpr uint64_t kFrames = 44;
+  Bench b(r, o, (kFrames + 60) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  b.set_rx_force(2);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  b.client.shape = [&](Word& word) {
+    const uint64_t sequence = b.history.size();
+    if (sequence % dsn::kPayloadWords != kImageWord) return;
+    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
+    for (int i = 0; i < 6; ++i) word.set_byte(i, key[kImageByte + i] ^ fas[i]);
+    // The receiver descrambles the byte after the image as an MFAS, with the scrambler
+    // byte of frame byte 6
+    word.set_byte(6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>((frame + 37) % dsn::kMfFrames));
+  };
+  // Frames whose line word 10 carries the image, from frame 1 on
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++line_frames;
+    bool image = true;
+    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
+    images += image;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.run(300);
+  b.tx_ready = Pattern::always();
+  b.run_until([&] { return b.line.words_out() >= 2 * kFrame + 1; }, 4 * kFrame, "frame 2 on the line");
+  b.write(DSN_REG_CTRL, 0);
+  b.run(2);
+  const uint64_t start_word = b.line.words_out();
+  const uint64_t start_cycle = b.cycle();
+  b.start_rx_model(b.rx_config());
+  r.check(start_word % kFrame < static_cast<uint64_t>(kImageWord),
+          "the receiver started at word %llu of a frame, after the image", static_cast<unsigned long long>(start_word % kFrame));
+
+  // Client words that carry the far end's data, and the first of them
+  uint64_t words = 0;
+  uint64_t far_end = 0;
+  uint64_t other_after = 0;
+  uint64_t first_far_end = UINT64_MAX;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{b.top()->rx_client_tdata_o[2 * i]} | uint64_t{b.top()->rx_client_tdata_o[2 * i + 1]} << 32;
+    ++words;
+    if (b.history.find(data)) {
+      ++far_end;
+      first_far_end = std::min(first_far_end, b.cycle());
+    } else if (first_far_end != UINT64_MAX) {
+      ++other_after;
+    }
+  };
+  run_frames(b, kFrames);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  b.each_cycle = nullptr;
+  const dsn::RxStatus model = b.model->status();
+  const dsn::Counters counters = b.model->counters();
+  const uint64_t bound = start_cycle + kRecoverFrames * kFrame + b.latency + b.d_rx + kFrame;
+  r.note("receiver started at line word %llu in cycle %llu; %llu client words, %llu of them the far end's data, the "
+         "first in cycle %llu (bound %llu), %llu others after it; STATUS 0x%02x; model in frame %d at bit offset %d, "
+         "%llu failed and %llu passed decode results, %llu exits",
+         static_cast<unsigned long long>(start_word), static_cast<unsigned long long>(start_cycle),
+         static_cast<unsigned long long>(words), static_cast<unsigned long long>(far_end),
+         static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+         static_cast<unsigned long long>(other_after), status, model.in_frame, model.bit_offset,
+         static_cast<unsigned long long>(counters.decode_failures),
+         static_cast<unsigned long long>(counters.decode_passes),
+         static_cast<unsigned long long>(counters.decode_exits));
+  r.check(images == line_frames && images >= kFrames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(model.in_frame && model.mf_locked && model.bit_offset == 0 && counters.decode_exits == 1,
+          "model ends in frame %d, multiframe lock %d, at bit offset %d after %llu exits, the true frame at offset 0 "
+          "after one exit expected", model.in_frame, model.mf_locked, model.bit_offset,
+          static_cast<unsigned long long>(counters.decode_exits));
+  // The model places the exit exactly only when no result falls near a frame start
+  r.check(counters.decode_unsure == 0, "the model cannot place the exit: %llu frame starts unsure",
+          static_cast<unsigned long long>(counters.decode_unsure));
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(first_far_end <= bound && other_after == 0,
+          "first client word of the far end's data in cycle %llu, by cycle %llu expected; %llu of %llu client words "
+          "carry the far end's data, %llu other words after the first of them",
+          static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(words),
+          static_cast<unsigned long long>(other_after));
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
   static const std::vector<TestCase> cases = {
       {"tx_multiframe", test_tx_multiframe, Set::kCiLite},
       {"mf_lock_loss", test_mf_lock_loss, Set::kCi},
+      {"mf_restart_ber0", test_mf_restart_ber0, Set::kCi},
+      {"mf_restart_ber2e-3", test_mf_restart_ber2e3, Set::kCi},
+      {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
+      {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
+      {"fas_image_payload", test_fas_image_payload, Set::kCi},
   };
   return cases;
 }

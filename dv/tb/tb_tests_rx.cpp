@@ -1118,6 +1118,187 @@ void test_lof_half_decoded_window_seed41(Result& r, const RunOptions& o) {
   test_lof_half_decoded_window(r, local);
 }
 
+// ---------------------------------------------------------------------------
+// RS rows decoded just before a flush
+
+// One to eight symbol errors in every RS codeword from frame `first_frame` on, none in
+// symbol 0, which holds the overhead bytes of row 0. The MFAS of frames `mfas_from` to
+// `mfas_from` + 4 is altered on the line, which adds one symbol error to codeword 6 of
+// row 0, so that codeword gets at most seven others there.
+struct RsFlushErrors {
+  uint64_t first_frame = 4;
+  uint64_t mfas_from = 0;
+  uint64_t symbols = 0;
+
+  int count(uint64_t frame, int row, int codeword) const {
+    const uint64_t key = (frame * 4 + row) * 16 + codeword;
+    const int errors = 1 + static_cast<int>((key * 0x9E3779B97F4A7C15ull >> 40) % 8);
+    const bool altered = frame >= mfas_from && frame < mfas_from + 5 && row == 0 && codeword == 6;
+    return altered ? std::min(errors, 7) : errors;
+  }
+
+  void corrupt(uint64_t word, Word& data) {
+    const uint64_t frame = word / kFrame;
+    if (frame >= mfas_from && frame < mfas_from + 5 && word % kFrame == 0) data.set_byte(6, data.byte(6) ^ 0x5A);
+    if (frame < first_frame) return;
+    for (int byte = 0; byte < dsn::kWordBytes; ++byte) {
+      const int frame_byte = static_cast<int>(word % kFrame) * dsn::kWordBytes + byte;
+      const int row = frame_byte / dsn::kRowBytes;
+      const int codeword = (frame_byte % dsn::kRowBytes) % 16;
+      const int symbol = (frame_byte % dsn::kRowBytes) / 16;
+      const uint64_t key = (frame * 4 + row) * 16 + codeword;
+      const int shift = 1 + static_cast<int>(key * 2654435761u % 30);
+      const int from_first = symbol - shift;
+      if (from_first < 0 || from_first % 31 != 0 || from_first / 31 >= count(frame, row, codeword)) continue;
+      data.set_byte(byte, data.byte(byte) ^ static_cast<uint8_t>(1 + (key + symbol) % 255));
+      ++symbols;
+    }
+  }
+};
+
+// RS mode at one word a cycle with errors in every codeword. Five altered MFAS in a row
+// take the multiframe lock away, and the window is flushed at word 0 of the fifth frame.
+// The last word of row 3 of the frame before arrives one cycle before that, so the row is
+// decoded before the flush and keeps its corrections and flags.
+void test_rs_flush_last_row(Result& r, const RunOptions& o) {
+  constexpr uint64_t kFlushFrame = 14;
+  Bench b(r, o, 50 * kFrame * 4);
+  cold_start(b, Mode::kRs, kForceRs, 0.0);
+  RsFlushErrors errors;
+  errors.mfas_from = kFlushFrame - 4;
+  b.line.corrupt = [&](uint64_t word, Word& data) { errors.corrupt(word, data); };
+  uint64_t row_words = 0;
+  uint64_t row_wrong = 0;
+  uint64_t row_unprotected = 0;
+  uint64_t row_not_rs = 0;
+  std::string example;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    if (place.frame_word / kFrame != kFlushFrame - 1) return;
+    if (payload_last_frame_byte(place.index) / dsn::kRowBytes != 3) return;
+    const int wrong = bit_errors(out.data, b.history.word(place.sequence));
+    ++row_words;
+    row_wrong += wrong != 0;
+    row_unprotected += (out.user & dsn::kUserUnprotected) != 0;
+    row_not_rs += !(out.user & dsn::kUserRsMode);
+    if ((wrong || (out.user & kFlags)) && example.empty()) {
+      char text[120];
+      std::snprintf(text, sizeof text, "payload word %d, %d bits wrong, tuser 0x%x", place.index, wrong, out.user);
+      example = text;
+    }
+  };
+  run_frames(b, kFlushFrame + 12);
+  const uint64_t flush_word = kFlushFrame * kFrame;
+  const uint64_t row_end = b.line.arrival_of_bit((flush_word - 1) * dsn::kWordBits);
+  const uint64_t flush = b.line.arrival_of_bit(flush_word * dsn::kWordBits);
+  finish_loop(r, b, false);
+  r.note("%llu symbol errors; row 3 of frame %llu complete in cycle %llu, flush in cycle %llu; %llu client words "
+         "end in that row, %llu wrong, %llu unprotected, %llu without the RS flag",
+         static_cast<unsigned long long>(errors.symbols), static_cast<unsigned long long>(kFlushFrame - 1),
+         static_cast<unsigned long long>(row_end), static_cast<unsigned long long>(flush),
+         static_cast<unsigned long long>(row_words), static_cast<unsigned long long>(row_wrong),
+         static_cast<unsigned long long>(row_unprotected), static_cast<unsigned long long>(row_not_rs));
+  const dsn::Counters c = b.model->counters();
+  r.check(flush == row_end + 1 && c.flushes >= 2 && c.oof_events == 0,
+          "the flush is not the word after row 3: row complete in cycle %llu, flushing word in cycle %llu, model "
+          "flushes %llu, OOF events %llu", static_cast<unsigned long long>(row_end),
+          static_cast<unsigned long long>(flush), static_cast<unsigned long long>(c.flushes),
+          static_cast<unsigned long long>(c.oof_events));
+  r.check(row_words > 50 && row_wrong == 0 && row_unprotected == 0 && row_not_rs == 0,
+          "row 3 of the frame before the flush: %llu of %llu client words wrong, %llu unprotected, %llu without the "
+          "RS flag, first %s", static_cast<unsigned long long>(row_wrong), static_cast<unsigned long long>(row_words),
+          static_cast<unsigned long long>(row_unprotected), static_cast<unsigned long long>(row_not_rs),
+          example.c_str());
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// ---------------------------------------------------------------------------
+// DEC_CFG writes around a period start
+
+// DEC_CFG is taken at each period start s, the arrival of the word that holds bit 0 of
+// row 0 of a new block. A write whose access phase is in cycle s leaves the old value for
+// that period. Each of 18 periods in a row gets a write with its access phase at s - 3 to
+// s + 14, alternately 0x01 and 0x21 (one pass, with and without the crossing veto). The
+// model takes each write after its access cycle, so a word that arrives in that cycle
+// still sees the old value. Counters are read at s + T_SCHED + 16 where no write of the
+// next period needs the bus then.
+void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
+  constexpr int kFirstOffset = -3;
+  constexpr int kLastOffset = 14;
+  Bench b(r, o, 60 * kFrame * 4);
+  loop_start(b, 4.5e-3);
+  b.write(DSN_REG_DEC_CFG, 0x01);
+  b.model->write_passes(1);
+  b.model->write_veto_passes(0);
+  run_frames(b, 8);
+
+  const int64_t first_block =
+      static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize)) + 2;
+  uint32_t value = 0x21;
+  uint64_t previous_start = 0;
+  uint64_t compared = 0;
+  int counter_reports = 0;
+  int misplaced = 0;
+  dsn::Counters snapshot;
+  for (int offset = kFirstOffset; offset <= kLastOffset; ++offset) {
+    const int64_t block = first_block + (offset - kFirstOffset);
+    const uint64_t word = period_start_word(b, block);
+    if (!b.run_until([&] { return b.line.words_out() + 64 >= word; }, 4 * kFrame, "period start")) return;
+    const uint64_t seen = b.line.words_out() - 1;
+    const uint64_t predicted = b.line.arrival_of_bit(seen * dsn::kWordBits) + (word - seen);
+
+    // Model counters of the previous period at T_SCHED, before this write
+    const bool have_previous = offset > kFirstOffset;
+    if (have_previous) {
+      b.run(previous_start + 496 - std::min(b.cycle(), previous_start + 496));
+      snapshot = b.model->counters();
+    }
+    // The two reads take cycles s' + 511 to s' + 514 of the previous period start s'
+    const int64_t read_from = static_cast<int64_t>(previous_start + 511) - static_cast<int64_t>(predicted);
+    const bool read_first = offset - 1 > read_from + 3;
+    const bool read_counters = have_previous && (read_first || offset < read_from);
+    auto read_previous = [&] {
+      b.run(previous_start + 511 - std::min(b.cycle(), previous_start + 511));
+      const uint32_t ones = b.read(DSN_REG_CORR_ONES);
+      const uint32_t zeros = b.read(DSN_REG_CORR_ZEROS);
+      ++compared;
+      if ((ones != snapshot.corrected_ones || zeros != snapshot.corrected_zeros) && counter_reports++ < 4)
+        r.fail("CORR_ONES and CORR_ZEROS read %u and %u at s + T_SCHED + 16 of the period at cycle %llu (write at "
+               "s %+d), model %llu and %llu", ones, zeros, static_cast<unsigned long long>(previous_start), offset - 1,
+               static_cast<unsigned long long>(snapshot.corrected_ones),
+               static_cast<unsigned long long>(snapshot.corrected_zeros));
+    };
+    if (read_counters && read_first) read_previous();
+
+    // Access phase in cycle s + offset
+    const uint64_t access = predicted + offset;
+    if (b.cycle() + 1 > access) {
+      r.fail("offset %d: the bench reached cycle %llu, past the setup cycle of the write", offset,
+             static_cast<unsigned long long>(b.cycle()));
+      return;
+    }
+    b.run(access - 1 - b.cycle());
+    b.write(DSN_REG_DEC_CFG, value);
+    b.model->write_passes(static_cast<int>(value & 0xF));
+    b.model->write_veto_passes(static_cast<int>(value >> 4));
+    value ^= 0x20;
+    if (read_counters && !read_first) read_previous();
+
+    b.run_until([&] { return b.line.words_out() > word; }, 64, "period start word");
+    const uint64_t start = b.line.arrival_of_bit(word * dsn::kWordBits);
+    if (start != predicted && misplaced++ < 4)
+      r.fail("offset %d: the period start came in cycle %llu, %llu predicted", offset,
+             static_cast<unsigned long long>(start), static_cast<unsigned long long>(predicted));
+    previous_start = start;
+  }
+  r.note("18 writes at offsets %d to %d from their period start, counters compared in %llu periods", kFirstOffset,
+         kLastOffset, static_cast<unsigned long long>(compared));
+  run_frames(b, 8);
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1140,6 +1321,8 @@ const std::vector<TestCase>& rx_test_cases() {
       {"early_departure_edge_3840", test_early_departure_edge_3840, Set::kCi},
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
+      {"rs_flush_last_row", test_rs_flush_last_row, Set::kCiFull},
+      {"dec_cfg_write_offsets", test_dec_cfg_write_offsets, Set::kCi},
   };
   return cases;
 }
