@@ -775,7 +775,9 @@ of its flips:
   block, or
 * has a crossing component in set *k* - 1, *k* - 2 or *k* - 3, or in set *k*
   from pass 2 on, whose state was zero at the start of the pass, and the pass
-  is one of the first ``DEC_CFG.VETO_PASSES`` passes of the period.
+  is one of the first V passes of the period. V is ``DEC_CFG.VETO_PASSES``,
+  taken at the period start, but at most P - 1, so the last pass is never
+  vetoed this way and can undo a miscorrection of set *k* in pass 1.
 
 The pass-start states used by the second rule are taken after every flip of
 the previous pass has been applied. Crossings into set *k* + 1, into a set
@@ -1036,8 +1038,9 @@ nothing.
      - DEC_CFG
      - RW
      - 0x24
-     - [3:0] PASSES (1 to 8, 0 acts as 1), [7:4] VETO_PASSES (0 to 8).
-       Taken at each period start.
+     - [3:0] PASSES (1 to 8, 0 acts as 1), [7:4] VETO_PASSES (0 to 8,
+       values above PASSES - 1 act as PASSES - 1). Taken at each period
+       start. Reads back as written.
    * - 0x018
      - LATENCY
      - RW
