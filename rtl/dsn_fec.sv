@@ -307,6 +307,24 @@ module dsn_fec
       .complete_o(blk_complete)
   );
 
+  // DEC_CFG beside the start word. The sequencer takes it with the period start, which comes
+  // D_ALIGN cycles after the arrival for the aligner and START_DELAY more in the scheduler, so
+  // the value is delayed by as much to be the one of the arrival cycle.
+  localparam int unsigned DEC_CFG_DELAY = D_ALIGN + dsn_sched_pkg::START_DELAY;
+
+  logic [DEC_CFG_DELAY-1:0][3:0] passes_pipe_q;
+  logic [DEC_CFG_DELAY-1:0][3:0] veto_passes_pipe_q;
+
+  always_ff @(posedge clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      passes_pipe_q      <= '0;
+      veto_passes_pipe_q <= '0;
+    end else begin
+      passes_pipe_q      <= {passes_pipe_q[DEC_CFG_DELAY-2:0], ctrl.passes};
+      veto_passes_pipe_q <= {veto_passes_pipe_q[DEC_CFG_DELAY-2:0], ctrl.veto_passes};
+    end
+  end
+
   dsn_sc_decode_core #(
       .CFG(CFG),
       .rx_word_t(rx_word_t),
@@ -320,8 +338,8 @@ module dsn_fec
       .col_load_i(col_load),
       .complete_i(blk_complete),
       .latency_i(latency_active),
-      .passes_i(ctrl.passes),
-      .veto_passes_i(ctrl.veto_passes),
+      .passes_i(passes_pipe_q[DEC_CFG_DELAY-1]),
+      .veto_passes_i(veto_passes_pipe_q[DEC_CFG_DELAY-1]),
       .flip_o(sc_flip),
       .flip_valid_o(sc_flip_valid),
       .flip_ready_i(sc_flip_ready),

@@ -331,8 +331,9 @@ package dsn_fec_pkg;
   localparam int unsigned LATENCY_DEFAULT = latency_default(DSN_CFG);
   localparam int unsigned LATENCY_MIN = latency_min(DSN_CFG);
 
-  // Receive delay outside the window: aligner 7 cycles, deframer 5
-  localparam int unsigned D_RX = 12;
+  // Receive delay outside the window: aligner D_ALIGN cycles, deframer 5
+  localparam int unsigned D_ALIGN = 7;
+  localparam int unsigned D_RX = D_ALIGN + 5;
 
   // Window schedule
   localparam int unsigned T_SCHED = t_sched(DSN_CFG);

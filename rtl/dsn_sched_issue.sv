@@ -524,12 +524,18 @@ module dsn_sched_issue #(
     end
   end
 
-  // Period values, taken at the period start
+  // Period values. The settings come with the period start, also when a sequence that is
+  // still running delays the start of the next one.
+  always_ff @(posedge clk) begin
+    if (period_start_i) begin
+      passes_q      <= (passes_i == '0) ? 4'd1 : passes_i;
+      veto_passes_q <= veto_passes_i;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start_now) begin
       start_cycle_q <= period_cycle_i;
-      passes_q      <= (passes_i == '0) ? 4'd1 : passes_i;
-      veto_passes_q <= veto_passes_i;
       for (int unsigned index = 0; index < AGES; index++) begin
         slot_q[index] <= tag_slot_i[tag_now[index]];
         tag_q[index]  <= tag_now[index];
