@@ -526,10 +526,15 @@ module dsn_sched_issue #(
 
   // Period values. The settings come with the period start, also when a sequence that is
   // still running delays the start of the next one.
+  logic [3:0] passes_now;
+
+  assign passes_now = (passes_i == '0) ? 4'd1 : passes_i;
+
+  // the last pass is never vetoed, so that it can undo a miscorrection of set k in pass 1
   always_ff @(posedge clk) begin
     if (period_start_i) begin
-      passes_q      <= (passes_i == '0) ? 4'd1 : passes_i;
-      veto_passes_q <= veto_passes_i;
+      passes_q      <= passes_now;
+      veto_passes_q <= (veto_passes_i < passes_now) ? veto_passes_i : passes_now - 4'd1;
     end
   end
 
