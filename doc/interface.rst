@@ -748,7 +748,9 @@ protected block. At the operating point the decoding needs many more blocks
 to catch up, and the words of all of them are flagged.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
-period start). Each pass decodes the live sets in the order *d* = 2, 0, 3, 1.
+period start). When set *k* is live but *B*\ :sub:`k` completes after *s* +
+C_LATE, the period runs P - 1 passes instead, and still one pass when P is
+1. Each pass decodes the live sets in the order *d* = 2, 0, 3, 1.
 A set is decoded as one step: every component is decoded from the state it
 has at the start of the step, and all accepted flips are applied at the end
 of it. Within a set the components are taken in groups of 16 (component *c*
@@ -776,8 +778,9 @@ of its flips:
 * has a crossing component in set *k* - 1, *k* - 2 or *k* - 3, or in set *k*
   from pass 2 on, whose state was zero at the start of the pass, and the pass
   is one of the first V passes of the period. V is ``DEC_CFG.VETO_PASSES``,
-  taken at the period start, but at most P - 1, so the last pass is never
-  vetoed this way and can undo a miscorrection of set *k* in pass 1.
+  taken at the period start, but at most P - 1, so the last of P passes is
+  never vetoed this way and can undo a miscorrection of set *k* in pass 1. A
+  period that runs P - 1 passes keeps the same V.
 
 The pass-start states used by the second rule are taken after every flip of
 the previous pass has been applied. Crossings into set *k* + 1, into a set
@@ -808,8 +811,12 @@ overrun may occur.
      - 432 cycles
      - Last cycle of a period in which a decode may be issued
    * - C_WAIT
-     - 128 cycles
+     - 96 cycles
      - Latest completion of the newest block for set *k* to be live
+   * - C_LATE
+     - 64 cycles
+     - Completion of the newest block after which the period runs one pass
+       fewer
    * - F_LEAD
      - 6 cycles
      - Row flags of a block are taken this long before its first word
@@ -819,7 +826,7 @@ overrun may occur.
      - Cycles in a row without a frame-aligned word after which the line is
        stopped
    * - G_MAX
-     - 384
+     - 320
      - Counted groups per period
    * - Default *L*
      - 2,541 cycles
@@ -1395,13 +1402,17 @@ margins in cycles at both sizes.
      - 432
      - 56
    * - C_WAIT
-     - 4 × groups of a set
-     - 128
-     - 16
+     - 3 × groups of a set
+     - 96
+     - 12
+   * - C_LATE
+     - 2 × groups of a set
+     - 64
+     - 8
    * - G_MAX
-     - 12 × groups of a set
-     - 384
-     - 48
+     - 10 × groups of a set
+     - 320
+     - 40
    * - F_LEAD
      - 6
      - 6
