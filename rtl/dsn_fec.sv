@@ -308,9 +308,10 @@ module dsn_fec
   );
 
   // DEC_CFG beside the start word. The sequencer takes it with the period start, which comes
-  // D_ALIGN cycles after the arrival for the aligner and START_DELAY more in the scheduler, so
-  // the value is delayed by as much to be the one of the arrival cycle.
-  localparam int unsigned DEC_CFG_DELAY = D_ALIGN + dsn_sched_pkg::START_DELAY;
+  // D_ALIGN cycles after the arrival for the aligner, WORD_DELAY for the scheduler's input
+  // register and two in its period logic, so the value is delayed by as much to be the one
+  // of the arrival cycle.
+  localparam int unsigned DEC_CFG_DELAY = D_ALIGN + dsn_sched_pkg::WORD_DELAY + 2;
 
   logic [DEC_CFG_DELAY-1:0][3:0] passes_pipe_q;
   logic [DEC_CFG_DELAY-1:0][3:0] veto_passes_pipe_q;

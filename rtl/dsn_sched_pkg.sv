@@ -22,9 +22,6 @@ package dsn_sched_pkg;
   // many cycles behind the line. Issue stops as much earlier to keep s + T_ISSUE.
   localparam int unsigned WORD_DELAY = 1;
 
-  // Cycles from a word at the scheduler's input to its period start at the sequencer
-  localparam int unsigned START_DELAY = WORD_DELAY + 2;
-
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BLOCK_TAG_W-1:0] tag_t;
 
