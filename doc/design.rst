@@ -376,7 +376,8 @@ oldest. We keep ``d = 2, 0, 3, 1`` because it never decodes neighbouring
 sets back to back and, in a block's last period, runs its row set after its
 column set. We compared it with ``d = 0, 2, 1, 3``, which starts with the
 newest set and also ends with the row set, on the model at the register
-defaults (P = 4, ``VETO_PASSES`` = 2). The figures are post-FEC payload bit
+defaults (P = 4, ``VETO_PASSES`` = 2) and with G_MAX at 384, its value at
+the time. The figures are post-FEC payload bit
 errors per seed (``ber-a``, ``ber-b``, ``ber-c``) after the first 40
 delivered frames, from ``make model-ber`` with ``MODEL_BER_ARGS`` set to the
 BER, the bit count and ``--order``.
@@ -630,7 +631,7 @@ Budgets
    * - Every flip landed (T_SCHED)
      - 496
    * - Counted groups per period (G_MAX)
-     - 384
+     - 320
    * - Decodes per period, four passes, nothing skipped
      - 8,160 against 16 × 432 lane slots, so four passes rely on skipping
    * - Default L
@@ -639,6 +640,61 @@ Budgets
      - 2,560 words, 20 fakeram7_256x256 macros
    * - Syndrome store
      - 5 × 510 × 32 bits in flops
+
+The sequence of a period starts about 13 cycles after *s*, behind the
+scheduler's input register, the period logic and the first drain, so about
+420 cycles remain until T_ISSUE. A group takes one cycle. Before a set whose
+inputs the previous set updates, and at every pass start, the sequencer
+waits until the crossing updates have landed, about 13 cycles after the last
+group (the ten decoder stages, the result stage, the router and the store
+queue). In steady state at the operating point set *k* - 3 is often frozen or
+nearly zero, so set *k* - 1 waits for set *k* in every pass, and a period of
+four passes loses about 100 cycles to waits and drains. With about 270
+groups such a period ends some 60 cycles before T_ISSUE. These cycle counts
+were read from a simulation with a temporary trace of the sequencer, which
+is not part of the testbench.
+
+Two cases did not fit with the earlier constants. After a lock, the first
+periods with four live sets have a nonzero state in nearly every group. With
+G_MAX = 384 one of them issued 323 groups, lost 107 cycles and ran past
+T_ISSUE. With G_MAX = 320 the longest of them in ``overrun_lock_4.5e-3``
+ended at *s* + 395. The newest block also completes after *s* in 124 of the 128
+periods of a multiframe, because the parity of its last row comes at the end
+of a frame row in which the next block has already started. At one word a
+cycle this is at most 58 cycles after *s*, and the sequencer decodes set
+*k* - 2 while it waits. When line gaps push the completion towards C_WAIT,
+the rest of the period no longer fits, so a period whose newest block
+completes after C_LATE runs one pass fewer. That never happens at one word a
+cycle. At two valid words in three blocks complete by about *s* + 88, which
+C_WAIT = 96 still takes, and the late ones lose a pass.
+
+The limits were chosen on the model (``make model-ber``) at a pre-FEC BER of
+4.5 × 10⁻³, three seeds of about 1.0 × 10⁸ payload bits and P = 4. The
+table gives post-FEC payload bit errors summed over the seeds, at one word a
+cycle unless it says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - ``VETO_PASSES`` 0, 1, 2, 3
+   * - G_MAX 384, 352, 336 or 320
+     - 0, 0, 0, 0
+   * - G_MAX 304
+     - 2, 0, 0, 54
+   * - G_MAX 288
+     - 2, 2, 0, 1,101 (63 rows unflagged)
+   * - Two words in three, *L* = 3,561, G_MAX 384, C_WAIT 128
+     - not run, not run, 0, not run
+   * - Two words in three, G_MAX 320, C_WAIT 96, one pass fewer after 64
+     - not run, not run, 0, not run
+   * - Two words in three, G_MAX 320, C_WAIT 64
+     - not run, not run, 7,994 (23 rows unflagged), not run
+
+G_MAX = 320 is the smallest multiple of a set that left no error, so the
+margin below it is small. The runs at two words in three used a variant of
+the model's operating-point program with a gapped line and are not a make
+target.
 
 Test plan
 ---------

@@ -183,11 +183,15 @@ package dsn_fec_pkg;
   endfunction
 
   function automatic int unsigned c_wait(dsn_cfg_t cfg);
-    return 4 * groups_per_set(cfg);
+    return 3 * groups_per_set(cfg);
+  endfunction
+
+  function automatic int unsigned c_late(dsn_cfg_t cfg);
+    return 2 * groups_per_set(cfg);
   endfunction
 
   function automatic int unsigned g_max(dsn_cfg_t cfg);
-    return 12 * groups_per_set(cfg);
+    return 10 * groups_per_set(cfg);
   endfunction
 
   function automatic int unsigned f_lead(dsn_cfg_t cfg);
@@ -339,6 +343,7 @@ package dsn_fec_pkg;
   localparam int unsigned T_SCHED = t_sched(DSN_CFG);
   localparam int unsigned T_ISSUE = t_issue(DSN_CFG);
   localparam int unsigned C_WAIT = c_wait(DSN_CFG);
+  localparam int unsigned C_LATE = c_late(DSN_CFG);
   localparam int unsigned G_MAX = g_max(DSN_CFG);
   localparam int unsigned PASSES_DEFAULT = 4;
   localparam int unsigned VETO_PASSES_DEFAULT = 2;

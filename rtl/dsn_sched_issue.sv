@@ -1,9 +1,9 @@
 // Decode sequencer of one period: P passes over the live sets in the order d = 2, 0, 3, 1,
-// one group of 16 components a cycle. A set is issued only when no update into it is still on
-// its way (its token count and queue flags are zero for SETTLE cycles), and each pass starts
-// with a full drain and the capture of every component's nonzero flag. Groups with no
-// nonzero component are skipped, the G_MAX budget ends the sequence, and issue stops at
-// s + T_ISSUE.
+// one pass fewer when set k completes after C_LATE, one group of 16 components a cycle. A
+// set is issued only when no update into it is still on its way (its token count and queue
+// flags are zero for SETTLE cycles), and each pass starts with a full drain and the capture
+// of every component's nonzero flag. Groups with no nonzero component are skipped, the G_MAX
+// budget ends the sequence, and issue stops at s + T_ISSUE.
 module dsn_sched_issue #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned OUTSTANDING = 8,
@@ -15,6 +15,7 @@ module dsn_sched_issue #(
     localparam int unsigned BLOCK_W = $clog2(dsn_fec_pkg::mf_blocks(CFG)),
     localparam int unsigned G_MAX = dsn_fec_pkg::g_max(CFG),
     localparam int unsigned C_WAIT = dsn_fec_pkg::c_wait(CFG),
+    localparam int unsigned C_LATE = dsn_fec_pkg::c_late(CFG),
     localparam int unsigned T_ISSUE = dsn_fec_pkg::t_issue(CFG),
     localparam int unsigned T_SCHED = dsn_fec_pkg::t_sched(CFG),
     localparam int unsigned FLAGS_LEAD = dsn_fec_pkg::f_lead(CFG)
@@ -94,6 +95,7 @@ module dsn_sched_issue #(
   tag_t       [AGES-1:0] tag_q;
   logic                  newest_live_q;
   logic                  newest_decided_q;
+  logic                  newest_slow_q;
   cycle_t                start_cycle_q;
   logic       [     3:0] passes_q;
   logic       [     3:0] veto_passes_q;
@@ -123,6 +125,11 @@ module dsn_sched_issue #(
   assign newest_ready = newest_complete_in_time && rec_loaded_i[tag_q[1]]
       && rec_protected_i[tag_q[1]];
   assign newest_late = !rec_complete_i[tag_q[1]] && period_delay > cycle_t'(C_WAIT);
+
+  // a live set k that completes after C_LATE costs the period its last pass
+  logic newest_after_late;
+
+  assign newest_after_late = !complete_delay[CYCLE_W-1] && complete_delay > cycle_t'(C_LATE);
 
   // Tokens: groups in flight whose updates may still land in a slot
   logic [SLOTS-1:0][TOKEN_W-1:0] token_q;
@@ -385,6 +392,7 @@ module dsn_sched_issue #(
       swap_q           <= 1'b0;
       newest_live_q    <= 1'b0;
       newest_decided_q <= 1'b0;
+      newest_slow_q    <= 1'b0;
       issue_count_q    <= '0;
       overrun_o        <= 1'b0;
       capture_o        <= 1'b0;
@@ -419,6 +427,7 @@ module dsn_sched_issue #(
         end
         newest_live_q    <= 1'b0;
         newest_decided_q <= 1'b0;
+        newest_slow_q    <= 1'b0;
         restart_q        <= 1'b0;
         pass_q           <= '0;
         budget_q         <= '0;
@@ -451,7 +460,7 @@ module dsn_sched_issue #(
           SEQ_SELECT: begin
             settle_q <= '0;
             if (order_q == ORDER_W'(32'd4)) begin
-              if (pass_q + 4'd1 >= passes_q) begin
+              if (pass_q + 4'd1 + 4'(newest_slow_q) >= passes_q) begin
                 state_q <= SEQ_END;
               end else begin
                 pass_q  <= pass_q + 4'd1;
@@ -465,6 +474,7 @@ module dsn_sched_issue #(
               if (newest_ready) begin
                 newest_live_q    <= 1'b1;
                 newest_decided_q <= 1'b1;
+                newest_slow_q    <= newest_after_late;
               end else if (newest_late || (rec_complete_i[tag_q[1]]
                   && !(newest_complete_in_time && rec_protected_i[tag_q[1]]))) begin
                 newest_decided_q <= 1'b1;

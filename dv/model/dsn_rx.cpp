@@ -685,6 +685,9 @@ struct RxModel::Impl {
     }
     WindowConfig wc = window.config();
     wc.passes = p.passes;
+    const auto newest = blocks.find(k);
+    wc.newest_after_late = newest_complete && newest != blocks.end() &&
+                           newest->second.complete_arrival > p.start + static_cast<uint64_t>(cfg.c_late);
     wc.veto_passes = p.veto;
     wc.g_max = cfg.g_max;
     for (int i = 0; i < 4; ++i) wc.order[i] = cfg.pass_order[i];

@@ -20,7 +20,7 @@ struct Options {
   std::vector<std::string> seeds = {"ber-a", "ber-b", "ber-c"};
   std::vector<int> passes = {3, 4};
   std::vector<int> veto = {0, 1, 2, 3, -1};  // -1 stands for P
-  int g_max = 384;
+  int g_max = 320;
   int warmup = 40;  // delivered frames left out of the figures
   std::string order = "2031";
   bool first_block_flips = false;
