@@ -669,7 +669,9 @@ struct RxModel::Impl {
       const Period& p = periods.front();
       auto it = blocks.find(p.newest);
       const bool complete = it != blocks.end() && it->second.complete && it->second.complete_arrival <= p.start + cfg.c_wait;
-      if (!complete && t < p.start + cfg.c_wait) return;
+      // a block that completes in cycle s + C_WAIT is still in time, and its word is
+      // taken after this call, so the period waits until that cycle has passed
+      if (!complete && t <= p.start + cfg.c_wait) return;
       execute(p, complete);
       periods.pop_front();
     }
