@@ -699,7 +699,9 @@ struct RxModel::Impl {
       Period& p = periods.front();
       auto it = blocks.find(p.newest);
       const bool complete = it != blocks.end() && it->second.complete && it->second.complete_arrival <= p.start + cfg.c_wait;
-      if (!complete && t < p.start + cfg.c_wait) return;
+      // a block that completes in cycle s + C_WAIT is still in time, and its word is
+      // taken after this call, so the period waits until that cycle has passed
+      if (!complete && t <= p.start + cfg.c_wait) return;
       execute(p, complete);
       periods.pop_front();
     }
@@ -737,6 +739,9 @@ struct RxModel::Impl {
     freeze_for(p);
     WindowConfig wc = window.config();
     wc.passes = p.passes;
+    const auto newest = blocks.find(k);
+    wc.newest_after_late = newest_complete && newest != blocks.end() &&
+                           newest->second.complete_arrival > p.start + static_cast<uint64_t>(cfg.c_late);
     wc.veto_passes = p.veto;
     wc.g_max = cfg.g_max;
     for (int i = 0; i < 4; ++i) wc.order[i] = cfg.pass_order[i];
