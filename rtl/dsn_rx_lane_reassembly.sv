@@ -227,8 +227,9 @@ module dsn_rx_lane_reassembly
     end
   end
 
+  // The FIFOs are held empty while idle, except in the start cycle, whose words are kept
   assign pop_o   = active && all_held;
-  assign flush_o = !active || drop;
+  assign flush_o = (!active && !start) || drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,6 +483,10 @@ module dsn_rx_lane_reassembly
     a_same_position_out :
     assert property (@(posedge clk) disable iff (!rst_n)
       pop_o && !drop |-> head_i[lane].position == head_i[0].position);
+
+    // A word that is pushed is never lost to a flush in the same cycle
+    a_push_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) push_o[lane].valid |-> !flush_o);
   end
 
   a_map_distinct :
