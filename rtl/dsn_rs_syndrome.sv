@@ -63,14 +63,12 @@ module dsn_rs_syndrome #(
   logic      [ WORD_INDEX_W-1:0] last_index;
   logic                          last_seen;
   logic      [ WORD_INDEX_W-1:0] next_index;
-  logic                          flush_q;
 
   assign next_index = (last_index == WORD_INDEX_W'(FRAME_WORDS - 1)) ? '0 : last_index + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q   <= 1'b0;
-      flush_q      <= 1'b0;
       last_seen    <= 1'b0;
       last_index   <= '0;
       boundary_q   <= '0;
@@ -78,7 +76,6 @@ module dsn_rs_syndrome #(
       contiguous_q <= 1'b0;
     end else begin
       in_valid_q <= in_i.valid;
-      flush_q    <= in_i.flush;
       if (in_i.valid) begin
         last_seen    <= 1'b1;
         last_index   <= in_i.word_index;
@@ -188,7 +185,7 @@ module dsn_rs_syndrome #(
     if (!rst_n) begin
       syndrome_valid_o <= 1'b0;
     end else begin
-      syndrome_valid_o <= raw_valid && !flush_q;
+      syndrome_valid_o <= raw_valid;
     end
   end
 
