@@ -1026,7 +1026,7 @@ nothing.
      - RW
      - 0
      - [0] MODE (0 staircase, 1 RS). RO: [8] announced mode, [9] applied
-       mode
+       mode. MODE reads 0 and ignores writes when the RS codec is not built.
    * - 0x010
      - RX_MODE
      - RW

@@ -72,7 +72,7 @@
 #define DSN_CTRL_LOOPBACK_SHIFT 2u
 #define DSN_CTRL_LOOPBACK_MASK 0x00000004u
 
-/* TX_MODE, bit 0 writable, 8 and 9 read-only */
+/* TX_MODE, bit 0 writable (reads 0 when the RS codec is not built), 8 and 9 read-only */
 #define DSN_TX_MODE_MODE_SHIFT 0u
 #define DSN_TX_MODE_MODE_MASK 0x00000001u
 #define DSN_TX_MODE_ANNOUNCED_SHIFT 8u

@@ -242,7 +242,11 @@ module dsn_regs #(
     end else if (write) begin
       case (index)
         ADDR_CTRL: ctrl <= merge(ctrl, apb_req_i.pwdata, byte_mask, CTRL_MASK);
-        ADDR_TX_MODE: tx_mode <= merge(tx_mode, apb_req_i.pwdata, byte_mask, TX_MODE_MASK);
+        ADDR_TX_MODE: begin
+          if (CFG.rs_enable) begin
+            tx_mode <= merge(tx_mode, apb_req_i.pwdata, byte_mask, TX_MODE_MASK);
+          end
+        end
         ADDR_RX_MODE: rx_mode <= merge(rx_mode, apb_req_i.pwdata, byte_mask, RX_MODE_MASK);
         ADDR_DEC_CFG: dec_cfg <= merge(dec_cfg, apb_req_i.pwdata, byte_mask, DEC_CFG_MASK);
         ADDR_LATENCY: latency <= merge(latency, apb_req_i.pwdata, byte_mask, LATENCY_MASK);
@@ -370,6 +374,11 @@ module dsn_regs #(
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq_o == $past(
       |(irq_status & irq_enable)
   ));
+
+  // A build without the RS codec never sends RS frames
+  a_tx_staircase_without_codec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    CFG.rs_enable || ctrl_o.tx_mode == MODE_STAIRCASE);
 `endif
 
 endmodule

@@ -495,9 +495,10 @@ void test_regs_read_write(Result& r, const RunOptions& o) {
   Bench b(r, o, 40000);
   b.power_on();
   b.read_build();
+  const uint32_t tx_mode_mask = b.rs_built ? 0x1u : 0u;
   const uint32_t errins_mask = b.errins_built ? 0x8000FFFFu : 0u;
   const RegField fields[] = {
-      {"TX_MODE", DSN_REG_TX_MODE, 0x1, 0x300},
+      {"TX_MODE", DSN_REG_TX_MODE, tx_mode_mask, 0x300},
       {"RX_MODE", DSN_REG_RX_MODE, 0x3, 0x100},
       {"DEC_CFG", DSN_REG_DEC_CFG, 0xFF, 0},
       {"LATENCY", DSN_REG_LATENCY, 0x1FFF, 0x1FFF0000},
