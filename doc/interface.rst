@@ -604,8 +604,8 @@ In frame, the FAS at the expected place is good when it has at most 3 bit
 errors. After 5 bad FAS in a row the aligner goes out of frame (OOF) but keeps
 its position and keeps delivering with it while it searches. A search that
 confirms the same position ends OOF with no flush. LOF is raised when OOF has
-lasted 16 frame times (16 × 255 valid words) and cleared after 16 frames in
-frame.
+lasted 16 frame times (16 × 255 valid words). It is cleared at the FAS that
+ends the 16th frame in frame, 16 × 255 valid words after the confirming FAS.
 
 The multiframe is locked when two frames in a row, in frame, carry MFAS values
 *m* and *m* + 1 mod 255 (descrambled, before decoding). When locked, each frame
@@ -619,7 +619,8 @@ new frame start falls on the old position.
 For example, when a clean stream starts at a frame boundary, the FAS of frame
 0 is the candidate and the FAS of frame 1 confirms it, so frame 1 is the first
 frame in frame. Frames 1 and 2 complete the lock, and frame 2 is the first
-frame that arrives in lock.
+frame that arrives in lock. LOF, set from reset, is cleared at the FAS of
+frame 17.
 
 A frame-aligned word is complete when the line word that holds its last bit
 has been taken. Call that cycle the word's arrival. All receive timing below

@@ -233,11 +233,12 @@ module dsn_rx_aligner
         oof_event_o     <= in_frame;
       end
 
-      // Loss of frame
+      // Loss of frame. The confirming FAS is checked too, so sixteen frames in frame end at
+      // the seventeenth check.
       if (in_frame) begin
         oof_words <= '0;
         if (fas_check && lof) begin
-          if (good_frames == 5'(LOF_CLEAR_FRAMES - 1)) begin
+          if (good_frames == 5'(LOF_CLEAR_FRAMES)) begin
             lof <= 1'b0;
             good_frames <= '0;
           end else begin
