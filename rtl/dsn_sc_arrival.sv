@@ -410,25 +410,36 @@ module dsn_sc_arrival
     end
   end
 
-  // One completion per block: two in a row never carry one tag without a flush between
-  logic                   seen_q;
-  logic [BLOCK_TAG_W-1:0] seen_block_q;
+  // One completion per block start. A tag comes back in normal order, after a flush and
+  // after a far-end restart, but always with a new row 0 of its own. Starts are taken at
+  // the segment stage, a cycle ahead of the completions, so a start in a completion cycle
+  // belongs to a later block.
+  localparam int unsigned TAGS = 1 << BLOCK_TAG_W;
+
+  logic [TAGS-1:0] tag_start;
+  logic [TAGS-1:0] tag_open_q;
+
+  always_comb begin
+    tag_start = '0;
+    for (int unsigned k = 0; k < SC_SEGMENTS; k++) begin
+      if (seg_valid && segment[k].valid && segment[k].first && (segment[k].row == '0)) begin
+        tag_start[segment[k].block[BLOCK_TAG_W-1:0]] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_q       <= 1'b0;
-      seen_block_q <= '0;
-    end else if (word_i.flush) begin
-      seen_q <= 1'b0;
-    end else if (complete_o.valid) begin
-      seen_q       <= 1'b1;
-      seen_block_q <= complete_o.block;
+      tag_open_q <= '0;
+    end else begin
+      tag_open_q <= (tag_open_q & ~(complete_o.valid ? TAGS'(1) << complete_o.block : '0))
+          | tag_start;
     end
   end
 
   a_one_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      complete_o.valid && seen_q |-> complete_o.block != seen_block_q);
+      complete_o.valid |-> tag_open_q[complete_o.block]);
 
   a_load_with_complete :
   assert property (@(posedge clk) disable iff (!rst_n) col_load_o.valid == $past(complete_o.valid));

@@ -263,9 +263,8 @@ module dsn_formal_sim_tb;
   // Arrival unit at the formal size: a word stream with gaps, jumps, flushes and changes of
   // lock and mode. Words come at most one in word_gap cycles, valid follows its announcement
   // by two cycles, and every valid word takes the next window address, as the aligner gives
-  // them. A jump or a change of lock or mode comes with a flush, because the unit asserts
-  // that no block tag completes twice in a row without one (a_one_complete). The proof allows
-  // them without.
+  // them. Flushes come at random, apart from the jumps and the changes of lock and mode, as
+  // the proof allows.
   logic arrival_ahead;
   logic [1:0] arrival_announced;
   logic arrival_valid;
@@ -314,11 +313,9 @@ module dsn_formal_sim_tb;
     arrival_flush = $urandom_range(499) == 0;
     if ($urandom_range(999) == 0) begin
       arrival_locked = !arrival_locked;
-      arrival_flush  = 1'b1;
     end
     if ($urandom_range(999) == 0) begin
       arrival_staircase = !arrival_staircase;
-      arrival_flush     = 1'b1;
     end
     if (arrival_valid) begin
       arrival_addr = arrival_next_addr;
@@ -327,7 +324,6 @@ module dsn_formal_sim_tb;
       if ($urandom_range(299) == 0) begin
         arrival_index = dsn_formal_pkg::INDEX_W'($urandom);
         arrival_frame = dsn_formal_pkg::FRAME_W'($urandom);
-        arrival_flush = 1'b1;
       end else if (arrival_index == '1) begin
         arrival_index = '0;
         arrival_frame = arrival_frame + 1'b1;
