@@ -627,8 +627,8 @@ fifth bad FAS. At one word a cycle that is bit 1 of the third line word after
 the one that completes word 0, 2,001 − *q* bits after the last bit of that
 FAS, where word 0 ends at bit *q* of its line word. A search that
 confirms the same position ends OOF with no flush. LOF is raised when OOF has
-lasted 16 frame times (16 × 255 valid words) and cleared after 16 frames in
-frame.
+lasted 16 frame times (16 × 255 valid words). It is cleared at the FAS that
+ends the 16th frame in frame, 16 × 255 valid words after the confirming FAS.
 
 The multiframe is locked when two frames in a row, in frame, carry MFAS values
 *m* and *m* + 1 mod 255 (descrambled, before decoding). When locked, each frame
@@ -643,7 +643,8 @@ mismatch is not in lock and is not delivered.
 For example, when a clean stream starts at a frame boundary, the FAS of frame
 0 is the candidate and the FAS of frame 1 confirms it, so frame 1 is the first
 frame in frame. Frames 1 and 2 complete the lock, and frame 2 is the first
-frame that arrives in lock.
+frame that arrives in lock. LOF, set from reset, is cleared at the FAS of
+frame 17.
 
 A frame-aligned word is complete when the line word that holds its last bit
 has been taken. Call that cycle the word's arrival. All receive timing below
@@ -1131,7 +1132,7 @@ nothing.
      - RW
      - 0
      - [0] MODE (0 staircase, 1 RS). RO: [8] announced mode, [9] applied
-       mode
+       mode. MODE reads 0 and ignores writes when the RS codec is not built.
    * - 0x010
      - RX_MODE
      - RW
