@@ -209,7 +209,14 @@ still holds for an older block with the same 3-bit tag. The second case is the
 syndrome store. A new block normally reuses the slot that a column load has
 already mapped to it, but after a flush the same tag and block number can
 come back (for instance after a far-end restart at MFAS 0). A flush therefore
-marks every mapping stale, and a stale mapping is never reused.
+marks every mapping stale, and a stale mapping is never reused. A block that
+completes in the last words before the flush is a trap here, because its
+column load comes out of the arrival pipeline a few cycles after the flush.
+The scheduler drops that load, since the block's own mapping is already
+stale. Mapping a slot from it would look fresh to the block with the same tag
+and number after the relock, which would then add its rows to the old column
+half. It would also take a turn of the slot rotation, so that a later block
+evicts a set that is still live.
 
 The same restart can give a new block the tag of a block whose words are
 still in the window and whose flags were not sent yet. The scheduler then

@@ -324,6 +324,13 @@ module dsn_sched_period #(
   // A mapping made before a flush is never reused, because its slot holds old syndromes
   logic  [   TAGS-1:0]              stale_q;
 
+  // A block that completes in the last words before a flush hands over its column load a few
+  // cycles after the flush, which has already made the block's own mapping stale. That load
+  // is dropped. Its set never follows, and a slot mapped from it would look fresh when the
+  // same tag and block number come back after a relock at the same MFAS.
+  logic                             col_valid;
+
+  assign col_valid = col_load_i.valid && !stale_q[col_load_i.block];
   assign col_tag = col_load_i.block + tag_t'(32'd1);
   assign col_block = block_q[col_load_i.block] + BLOCK_W'(32'd1);
   assign col_mapped = tag_mapped_q[col_tag] && !stale_q[col_tag]
@@ -336,7 +343,7 @@ module dsn_sched_period #(
     if (start_event) begin
       alloc = !(tag_mapped_q[start_tag] && !stale_q[start_tag]
           && mapped_block_q[start_tag] == start_block);
-    end else if (col_load_i.valid && !col_mapped) begin
+    end else if (col_valid && !col_mapped) begin
       alloc       = 1'b1;
       alloc_tag   = col_tag;
       alloc_block = col_block;
@@ -351,7 +358,7 @@ module dsn_sched_period #(
 
   assign clear_valid_o = alloc;
   assign clear_slot_o  = alloc_slot_q;
-  assign col_valid_o   = col_load_i.valid;
+  assign col_valid_o   = col_valid;
   assign col_slot_o    = (alloc && alloc_tag == col_tag) ? alloc_slot_q : tag_slot_q[col_tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -649,7 +656,7 @@ module dsn_sched_period #(
   // A column load and a block start in one cycle are for the same set
   one_allocation_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_event && col_load_i.valid && !col_mapped |-> col_tag == start_tag);
+      start_event && col_valid && !col_mapped |-> col_tag == start_tag);
 
   partial_lock_a :
   assert property (@(posedge clk) disable iff (!rst_n) partial_event |-> word_i.word_index == '0);
