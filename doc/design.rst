@@ -697,7 +697,9 @@ of a frame row in which the next block has already started. At one word a
 cycle this is at most 58 cycles after *s*, and the sequencer decodes set
 *k* - 2 while it waits. When line gaps push the completion towards C_WAIT,
 the rest of the period no longer fits, so a period whose newest block
-completes after C_LATE runs one pass fewer. That never happens at one word a
+completes after C_LATE runs one pass fewer when P is 3 or more, and vetoes
+at most P - 2 passes so that its last pass stays free of the veto. With P of
+1 or 2 the period is short enough to keep every pass. That never happens at one word a
 cycle. At two valid words in three blocks complete by about *s* + 88, which
 C_WAIT = 96 still takes, and the late ones lose a pass.
 

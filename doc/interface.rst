@@ -828,8 +828,8 @@ to catch up, and the words of all of them are flagged.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
 period start). When set *k* is live but *B*\ :sub:`k` completes after *s* +
-C_LATE, the period runs P - 1 passes instead, and still one pass when P is
-1. Each pass decodes the live sets in the order *d* = 2, 0, 3, 1.
+C_LATE and P is 3 or more, the period runs P - 1 passes instead. Each pass
+decodes the live sets in the order *d* = 2, 0, 3, 1.
 A set is decoded as one step: every component is decoded from the state it
 has at the start of the step, and all accepted flips are applied at the end
 of it. Within a set the components are taken in groups of 16 (component *c*
@@ -859,7 +859,8 @@ of its flips:
   is one of the first V passes of the period. V is ``DEC_CFG.VETO_PASSES``,
   taken at the period start, but at most P - 1, so the last of P passes is
   never vetoed this way and can undo a miscorrection of set *k* in pass 1. A
-  period that runs P - 1 passes keeps the same V.
+  period that runs P - 1 passes takes V as at most P - 2, so that its last
+  pass is free of the veto too.
 
 The pass-start states used by the second rule are taken after every flip of
 the previous pass has been applied. Crossings into set *k* + 1, into a set

@@ -99,6 +99,8 @@ module dsn_sched_issue #(
   cycle_t                start_cycle_q;
   logic       [     3:0] passes_q;
   logic       [     3:0] veto_passes_q;
+  logic       [     3:0] veto_short_q;
+  logic       [     3:0] veto_limit;
 
   logic       [  AGES:0] present_now;
   tag_t       [  AGES:0] tag_now;
@@ -343,12 +345,14 @@ module dsn_sched_issue #(
   end
 
   // Crossing veto targets of this pass, by age
+  assign veto_limit = newest_slow_q ? veto_short_q : veto_passes_q;
+
   logic [SPAN-1:0] veto_target;
 
   always_comb begin
     veto_target = '0;
     for (int unsigned index = 0; index < AGES; index++) begin
-      veto_target[index] = pass_q < veto_passes_q && live_static_q[index]
+      veto_target[index] = pass_q < veto_limit && live_static_q[index]
           && (index >= 2 || (index == 1 && pass_q != '0 && newest_live_q));
     end
   end
@@ -474,7 +478,7 @@ module dsn_sched_issue #(
               if (newest_ready) begin
                 newest_live_q    <= 1'b1;
                 newest_decided_q <= 1'b1;
-                newest_slow_q    <= newest_after_late;
+                newest_slow_q    <= newest_after_late && passes_q >= 4'd3;
               end else if (newest_late || (rec_complete_i[tag_q[1]]
                   && !(newest_complete_in_time && rec_protected_i[tag_q[1]]))) begin
                 newest_decided_q <= 1'b1;
@@ -540,11 +544,20 @@ module dsn_sched_issue #(
 
   assign passes_now = (passes_i == '0) ? 4'd1 : passes_i;
 
-  // the last pass is never vetoed, so that it can undo a miscorrection of set k in pass 1
+  // The last pass is never vetoed, so that it can undo a miscorrection of set k in pass 1.
+  // A period shortened by a late set k keeps that pass free with the smaller veto count.
+  logic [3:0] veto_now;
+  logic [3:0] veto_short_now;
+
+  assign veto_now = (veto_passes_i < passes_now) ? veto_passes_i : passes_now - 4'd1;
+  assign veto_short_now = (passes_now < 4'd3 || veto_now + 4'd1 < passes_now) ? veto_now
+      : passes_now - 4'd2;
+
   always_ff @(posedge clk) begin
     if (period_start_i) begin
       passes_q      <= passes_now;
-      veto_passes_q <= (veto_passes_i < passes_now) ? veto_passes_i : passes_now - 4'd1;
+      veto_passes_q <= veto_now;
+      veto_short_q  <= veto_short_now;
     end
   end
 
@@ -683,6 +696,12 @@ module dsn_sched_issue #(
 
   frozen_drained_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_frozen_drained);
+
+  // a shortened period keeps its last pass free of the veto
+  short_period_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      newest_slow_q
+  ) |-> passes_q >= 4'd3 && veto_short_q + 4'd2 <= passes_q);
 `endif
 
 endmodule
