@@ -303,7 +303,7 @@ class BlockEncoder {
 
 struct WindowConfig {
   int passes = 4;         // P
-  int veto_passes = 2;    // passes of a period with the crossing veto, 0 = never
+  int veto_passes = 2;    // passes of a period with the crossing veto, at most passes - 1
   int g_max = 384;        // counted groups a period
   int lanes = kLanes;     // components a group
   bool newest_veto_from_second_pass = true;
@@ -485,7 +485,7 @@ struct RxConfig {
   int f_lead = 6;             // F_LEAD
   int t_stop = 256;           // T_STOP
   int passes = 4;             // DEC_CFG.PASSES
-  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, 0 = never
+  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1
   int g_max = 384;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;

@@ -198,7 +198,8 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
   Slot* older = find(set - 1);
   const int n = code_.half();
   const int lanes = config_.lanes;
-  const bool veto_on = pass < config_.veto_passes;
+  // The last pass is never vetoed, so it can undo a miscorrection of set k in pass 1
+  const bool veto_on = pass < std::min(config_.veto_passes, config_.passes - 1);
   auto captured = [&](int64_t s, int comp, bool& zero) {
     auto it = capture_.find(s);
     if (it == capture_.end()) return false;

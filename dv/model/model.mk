@@ -14,7 +14,7 @@ MODEL_LIB      := $(MODEL_BUILD)/libdsn_model.a
 MODEL_TOOLS    := $(MODEL_BUILD)/model_selftest $(MODEL_BUILD)/model_cli $(MODEL_BUILD)/model_ber
 
 # Runs that the operating-point target sweeps
-MODEL_BER_ARGS ?= --ber 4.5e-3 --bits 100000000 --seeds ber-a,ber-b,ber-c --passes 3,4 --veto 0,1,2,3,P
+MODEL_BER_ARGS ?= --ber 4.5e-3 --bits 100000000 --seeds ber-a,ber-b,ber-c --passes 3,4 --veto 0,1,2,3
 
 .PHONY: model-lib test-model model-ber
 

@@ -190,7 +190,10 @@ void Bench::tick() {
       model->advance(t);
     }
     ClientOut out;
-    while (model->pop(out)) rx.expect(out);
+    while (model->pop(out)) {
+      if (on_expected) on_expected(out);
+      rx.expect(out);
+    }
   }
 
   rx_valid = top_->rx_client_tvalid_o;

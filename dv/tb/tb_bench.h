@@ -85,6 +85,7 @@ class Bench {
   bool spare_valid_noise = false;  // one-lane mode: random values on rx_line_valid_i[3:1]
   size_t line_queue_limit = 8;
   std::function<void()> each_cycle;  // extra checks, after the outputs are sampled
+  std::function<void(const ClientOut&)> on_expected;  // every client word the model gives
 
   // Build information
   uint32_t build = 0;

@@ -31,25 +31,27 @@ struct WordTally {
   std::vector<std::string> unflagged_examples;
 };
 
-void tally_words(Bench& b, WordTally& tally) {
-  b.rule.on_word = [&b, &tally](const ClientOut& out, const PayloadPlace& place) {
-    const int errors = bit_errors(out.data, b.history.word(place.sequence));
-    ++tally.words;
-    tally.wrong += errors != 0;
-    tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
-    tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
-    if (errors && !(out.user & kFlags)) {
-      ++tally.unflagged_wrong;
-      tally.unflagged_bits += errors;
-      if (tally.unflagged_examples.size() < 64) {
-        char text[160];
-        std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, %d bits",
-                      static_cast<unsigned long long>(out.cycle),
-                      static_cast<unsigned long long>(place.frame_word / kFrame), place.index, errors);
-        tally.unflagged_examples.emplace_back(text);
-      }
+void count_word(const Bench& b, WordTally& tally, const ClientOut& out, const PayloadPlace& place) {
+  const int errors = bit_errors(out.data, b.history.word(place.sequence));
+  ++tally.words;
+  tally.wrong += errors != 0;
+  tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
+  tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
+  if (errors && !(out.user & kFlags)) {
+    ++tally.unflagged_wrong;
+    tally.unflagged_bits += errors;
+    if (tally.unflagged_examples.size() < 64) {
+      char text[160];
+      std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, %d bits",
+                    static_cast<unsigned long long>(out.cycle),
+                    static_cast<unsigned long long>(place.frame_word / kFrame), place.index, errors);
+      tally.unflagged_examples.emplace_back(text);
     }
-  };
+  }
+}
+
+void tally_words(Bench& b, WordTally& tally) {
+  b.rule.on_word = [&b, &tally](const ClientOut& out, const PayloadPlace& place) { count_word(b, tally, out, place); };
 }
 
 void note_tally(Result& r, const WordTally& t) {
@@ -1118,6 +1120,148 @@ void test_lof_half_decoded_window_seed41(Result& r, const RunOptions& o) {
   test_lof_half_decoded_window(r, local);
 }
 
+// ---------------------------------------------------------------------------
+// Decode periods against the model, period by period
+
+// Correction counters compared once a period, by how far they lie from the model
+struct PeriodCounters {
+  uint64_t periods = 0;
+  uint64_t outside = 0;
+  int reports = 0;
+};
+
+// Runs through the period that block `block` starts and compares CORR_ONES and
+// CORR_ZEROS at s + T_SCHED + 16 with the model's count at s + T_SCHED, which holds
+// every flip of that period and none of the next. Flips of a period that a flush
+// cut may be missing, so the design may lie below the model by the cut flips.
+// Returns the period start, or UINT64_MAX when it was not reached.
+uint64_t check_period(Result& r, Bench& b, int64_t block, PeriodCounters& counters) {
+  const uint64_t bit = stream_bit(b, block, 0, 0);
+  if (!b.run_until([&] { return b.line.has_arrived(bit); }, 16 * kFrame, "period start")) return UINT64_MAX;
+  const uint64_t start = b.line.arrival_of_bit(bit);
+  const uint64_t t_sched = static_cast<uint64_t>(b.model->config().t_sched);
+  if (b.cycle() > start + t_sched) return start;
+  b.run(start + t_sched - b.cycle());
+  const dsn::Counters c = b.model->counters();
+  b.run(start + t_sched + 16 - b.cycle());
+  const uint32_t ones = b.read(DSN_REG_CORR_ONES);
+  const uint32_t zeros = b.read(DSN_REG_CORR_ZEROS);
+  ++counters.periods;
+  const bool ones_in = ones <= c.corrected_ones && ones + c.cut_ones >= c.corrected_ones;
+  const bool zeros_in = zeros <= c.corrected_zeros && zeros + c.cut_zeros >= c.corrected_zeros;
+  if (ones_in && zeros_in) return start;
+  ++counters.outside;
+  if (counters.reports++ < 4)
+    r.fail("CORR_ONES and CORR_ZEROS at period start + T_SCHED + 16 of block %lld (period start cycle %llu) read %u "
+           "and %u, model %llu and %llu (%llu and %llu of them in cut periods)",
+           static_cast<long long>(block), static_cast<unsigned long long>(start), ones, zeros,
+           static_cast<unsigned long long>(c.corrected_ones), static_cast<unsigned long long>(c.corrected_zeros),
+           static_cast<unsigned long long>(c.cut_ones), static_cast<unsigned long long>(c.cut_zeros));
+  return start;
+}
+
+void note_periods(Result& r, const PeriodCounters& counters) {
+  r.note("correction counters compared with the model in %llu periods, outside its count in %llu",
+         static_cast<unsigned long long>(counters.periods), static_cast<unsigned long long>(counters.outside));
+}
+
+// First block whose period has not started yet
+int64_t next_block(const Bench& b) {
+  int64_t block = static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize));
+  while (b.line.has_arrived(stream_bit(b, block, 0, 0))) ++block;
+  return block;
+}
+
+// Runs period by period until `frames` more transmit frames are checked
+void run_periods(Result& r, Bench& b, uint64_t frames, PeriodCounters& counters) {
+  const uint64_t target = b.tx.frames() + frames;
+  for (int64_t block = next_block(b); b.tx.frames() < target; ++block)
+    if (check_period(r, b, block, counters) == UINT64_MAX) break;
+}
+
+// The model's own client words, placed and tallied like the design's, so that a wrong
+// word without a flag can be laid to the specified decoding or to the design
+struct ModelWords {
+  Bench& bench;
+  ClientRule rule;
+  WordTally tally;
+  ModelWords(Result& r, Bench& b) : bench(b), rule(r, b.history, b.line) {
+    const dsn::RxConfig& config = b.model->config();
+    rule.set_delay(std::max<uint64_t>(config.latency, 1024) + config.d_rx);
+    rule.on_word = [this](const ClientOut& out, const PayloadPlace& place) { count_word(bench, tally, out, place); };
+    b.on_expected = [this](const ClientOut& out) { rule.seen(out); };
+  }
+  ~ModelWords() { bench.on_expected = nullptr; }
+  ModelWords(const ModelWords&) = delete;
+  ModelWords& operator=(const ModelWords&) = delete;
+};
+
+// Every client word, flag and per-period count equal to the model, and no wrong word
+// without a flag
+void finish_exact(Result& r, Bench& b, const WordTally& tally, const ModelWords& model,
+                  const PeriodCounters& counters) {
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  note_periods(r, counters);
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+  r.note("model: %llu client words, %llu with payload errors, %llu unflagged with errors (%llu bits)",
+         static_cast<unsigned long long>(model.tally.words), static_cast<unsigned long long>(model.tally.wrong),
+         static_cast<unsigned long long>(model.tally.unflagged_wrong),
+         static_cast<unsigned long long>(model.tally.unflagged_bits));
+  for (const std::string& text : model.tally.unflagged_examples)
+    r.note("unflagged wrong word of the model: %s", text.c_str());
+  // Where the specified decoding itself leaves wrong words unflagged, only a design that
+  // departs from it is held to account here
+  r.check(tally.unflagged_wrong <= model.tally.unflagged_wrong, "%llu unflagged wrong words (%llu bits), model %llu",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits),
+          static_cast<unsigned long long>(model.tally.unflagged_wrong));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(counters.periods > 0, "no period compared");
+}
+
+// Powers on with DEC_CFG written before any traffic, RX_MODE.FORCE at staircase
+void start_with_dec_cfg(Bench& b, double ber, uint32_t dec_cfg) {
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_DEC_CFG, dec_cfg);
+  b.read_build();
+  b.set_rx_force(kForceStaircase);
+  dsn::RxConfig config = b.rx_config();
+  config.passes = static_cast<int>(dec_cfg & 0xF);
+  config.veto_passes = static_cast<int>(dec_cfg >> 4 & 0xF);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(ber));
+}
+
+// ---------------------------------------------------------------------------
+// VETO_PASSES at or above PASSES
+
+// DEC_CFG 0x44 asks for the veto in all four passes. It reads back as written, and
+// the period decodes with the veto in the first three only, so the last pass can
+// undo a miscorrection.
+void test_veto_passes_cap(Result& r, const RunOptions& o) {
+  constexpr uint32_t kDecCfg = 0x44;
+  const double ber = 3e-3;
+  const uint64_t frames = frames_scaled(o, 122);
+  Bench b(r, o, (frames + 60) * kFrame * 2);
+  start_with_dec_cfg(b, ber, kDecCfg);
+  const uint32_t dec_cfg = b.read(DSN_REG_DEC_CFG);
+  r.check(dec_cfg == kDecCfg, "DEC_CFG reads 0x%02x, 0x%02x written", dec_cfg, kDecCfg);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, frames, counters);
+  finish_exact(r, b, tally, model_words, counters);
+  const dsn::Counters c = b.model->counters();
+  r.note("model: %llu crossing vetoes", static_cast<unsigned long long>(c.vetoes_crossing));
+  r.check(tally.words > 100 * dsn::kPayloadWords, "only %llu client words", static_cast<unsigned long long>(tally.words));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1140,6 +1284,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"early_departure_edge_3840", test_early_departure_edge_3840, Set::kCi},
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
+      {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
   };
   return cases;
 }

@@ -19,7 +19,7 @@ struct Options {
   uint64_t min_bits = 100000000ull;
   std::vector<std::string> seeds = {"ber-a", "ber-b", "ber-c"};
   std::vector<int> passes = {3, 4};
-  std::vector<int> veto = {0, 1, 2, 3, -1};  // -1 stands for P
+  std::vector<int> veto = {0, 1, 2, 3};  // -1 stands for P, which acts as P - 1
   int g_max = 384;
   int warmup = 40;  // delivered frames left out of the figures
   std::string order = "2031";

@@ -558,7 +558,8 @@ void test_window_vetoes() {
     int veto;
     bool fixed;
   };
-  for (const Case& cs : {Case{1, 1, false}, Case{1, 0, true}, Case{2, 1, true}, Case{2, 2, false}}) {
+  // VETO_PASSES acts as at most P - 1, so the last pass of the period always fixes it
+  for (const Case& cs : {Case{1, 1, true}, Case{1, 0, true}, Case{2, 1, true}, Case{2, 2, true}, Case{3, 8, true}}) {
     WindowConfig wc;
     wc.passes = cs.passes;
     wc.veto_passes = cs.veto;
@@ -576,7 +577,7 @@ void test_window_vetoes() {
     std::string why;
     const bool inv = win.check_invariant(&why);
     check(zero_before && fixed == cs.fixed && inv &&
-              st.veto_crossing == (cs.fixed && cs.veto == 0 ? 0 : static_cast<int>(column_word.size()) * std::min(cs.veto, cs.passes)),
+              st.veto_crossing == static_cast<int>(column_word.size()) * std::min(cs.veto, cs.passes - 1),
           "crossing veto, P = " + std::to_string(cs.passes) + ", veto passes " + std::to_string(cs.veto) +
               ": fixed " + std::to_string(fixed) + ", crossing vetoes " + std::to_string(st.veto_crossing));
   }
