@@ -542,8 +542,6 @@ struct Counters {
   uint64_t vetoes_frozen = 0;
   uint64_t vetoes_chain = 0;
   uint64_t vetoes_status = 0;
-  uint32_t last_frame_corrected = 0;
-  std::vector<uint32_t> frame_corrected;  // per departing frame
   // Flips of periods that a flush cut, by the bit value before each flip. A
   // design may lack any of them, so CORR_ONES lies between corrected_ones -
   // cut_ones and corrected_ones, and likewise for zeros.
@@ -560,6 +558,7 @@ struct RxStatus {
   Mode mode = Mode::kStaircase;  // reads staircase while the mode is unknown
   bool mode_known = false;
   bool signal_degrade = false;
+  uint32_t frame_corr = 0;  // FRAME_CORR
 };
 
 class RxModel {
@@ -578,6 +577,10 @@ class RxModel {
   Counters counters() const;
   RxStatus status() const;
   const RxConfig& config() const;
+  // FRAME_CORR and STATUS.SD as they read in `cycle`, from the model's time up to
+  // the nine cycles by which a frame start shows
+  uint32_t frame_corr(uint64_t cycle) const;
+  bool signal_degrade(uint64_t cycle) const;
   // Register writes that the design shadows (passes at a period start,
   // thresholds at a frame boundary, mode at a multiframe boundary)
   void write_passes(int passes);

@@ -3,6 +3,7 @@
 #include <bitset>
 #include <cstdio>
 #include <cstdlib>
+#include <iterator>
 #include <set>
 #include <stdexcept>
 
@@ -17,6 +18,10 @@ constexpr uint64_t kFasValue = 0x282828F6F6F6ull;  // bytes F6 F6 F6 28 28 28 fr
 constexpr uint64_t kFasMask = (uint64_t{1} << kFasBits) - 1;
 constexpr int kBlockBits = kBlockSize * kBlockSize;
 constexpr int kPayloadRowBytes = kInfoBytes - kOhBytes;
+// FRAME_CORR shows a period's update this long after s + T_SCHED, and a frame
+// start or a flush this long after the arrival that carries it
+constexpr uint64_t kCounterDelay = 16;
+constexpr uint64_t kFrameStartDelay = 9;
 
 // Frame bit -> (slot, column)
 struct BitPlace {
@@ -262,13 +267,22 @@ struct RxModel::Impl {
 
   std::deque<ClientOut> out;
 
-  // Frame time accounting for FRAME_CORR and signal degrade
-  uint64_t frame_time_corrected = 0;
+  // FRAME_CORR is a staircase part, set once a period, plus an RS part, set at
+  // each frame start. Both change some cycles after the model knows them, so the
+  // changes wait here with the cycle from which they show.
+  struct Change {
+    uint64_t cycle;
+    enum Kind { kStaircase, kRs, kDegrade } kind;
+    uint32_t value;
+  };
+  std::deque<Change> changes;
+  uint32_t staircase_part = 0;
+  uint32_t rs_part = 0;
+  uint64_t rs_corrected = 0;  // bits RS corrections changed in this frame time
   int degraded_run = 0;
   int good_run = 0;
   bool signal_degrade = false;
-  uint32_t sd_threshold;
-  int sd_frames;
+  bool degrade_judged = false;  // the value of the last judgement, which may not show yet
 
   bool trace = std::getenv("DSN_RX_TRACE") != nullptr;
 
@@ -277,8 +291,6 @@ struct RxModel::Impl {
     passes_reg = c.passes;
     veto_reg = c.veto_passes;
     if (c.force_mode) force_reg = c.forced_mode == Mode::kRs ? 3 : 2;
-    sd_threshold = c.sd_threshold;
-    sd_frames = c.sd_frames;
     window.set_record_flips(true);
   }
 
@@ -292,6 +304,11 @@ struct RxModel::Impl {
     // have landed flips of it. It runs now without set k, which never completes.
     if (!periods.empty() && periods.front().start <= now) execute(periods.front(), false);
     cut_period();
+    // No period that started before the flush updates the staircase part, which
+    // reads 0 from a + 9
+    for (auto it = changes.begin(); it != changes.end();)
+      it = it->kind == Change::kStaircase ? changes.erase(it) : std::next(it);
+    changes.push_back({now + kFrameStartDelay, Change::kStaircase, 0});
     if (frame_number >= 0) frame_base = (frame_number / kMfFrames + 2) * kMfFrames;
     for (auto& kv : blocks) {
       BlockRec& b = kv.second;
@@ -498,22 +515,6 @@ struct RxModel::Impl {
   void frame_start(const Word& raw_aligned, const Word& plain) {
     ++counters.frames_in;
 
-    // Frame time ends
-    counters.last_frame_corrected = static_cast<uint32_t>(std::min<uint64_t>(frame_time_corrected, 0xffffffffu));
-    counters.frame_corrected.push_back(counters.last_frame_corrected);
-    const bool degraded = frame_time_corrected > sd_threshold;
-    frame_time_corrected = 0;
-    const int need = std::max(1, sd_frames);
-    if (degraded) {
-      good_run = 0;
-      if (++degraded_run >= need) signal_degrade = true;
-    } else {
-      degraded_run = 0;
-      if (++good_run >= need) signal_degrade = false;
-    }
-    sd_threshold = cfg.sd_threshold;
-    sd_frames = cfg.sd_frames;
-
     // Alignment word in frame
     if (in_frame) {
       const int errors = __builtin_popcountll((extract_bits(raw_aligned, raw_aligned, 0, kFasBits)) ^ kFasValue);
@@ -555,6 +556,7 @@ struct RxModel::Impl {
         flush();
         last_mfas_valid = in_frame;
         last_mfas = mfas;
+        frame_time_ends();
         return;
       }
       if (expected_mfas == 0) mode_boundary(false);
@@ -565,6 +567,25 @@ struct RxModel::Impl {
       else
         ++votes_sc;
     }
+    frame_time_ends();
+  }
+
+  // The RS part and the signal-degrade judgement show from a + 9, after any flush
+  // that the same word carries
+  void frame_time_ends() {
+    const uint64_t shows = now + kFrameStartDelay;
+    changes.push_back({shows, Change::kRs, static_cast<uint32_t>(std::min<uint64_t>(rs_corrected, 0xffffffffu))});
+    rs_corrected = 0;
+    const bool degraded = frame_corr_at(shows) > cfg.sd_threshold;
+    const int need = std::max(1, cfg.sd_frames);
+    if (degraded) {
+      good_run = 0;
+      if (++degraded_run >= need) degrade_judged = true;
+    } else {
+      degraded_run = 0;
+      if (++good_run >= need) degrade_judged = false;
+    }
+    changes.push_back({shows, Change::kDegrade, degrade_judged});
   }
 
   // Mode decision at the start of a multiframe, and at lock where only FORCE
@@ -712,6 +733,43 @@ struct RxModel::Impl {
     period_flips_start = p.start;
     have_period_flips = true;
     apply_flips();
+    // The staircase part takes half the period's flips once they are all counted
+    const uint64_t shows = p.start + static_cast<uint64_t>(cfg.t_sched) + kCounterDelay;
+    changes.push_back({shows, Change::kStaircase, static_cast<uint32_t>(period_flips.size() / 2)});
+  }
+
+  // FRAME_CORR as it reads in `cycle`, which lies at most a few cycles past the
+  // model's time
+  uint32_t frame_corr_at(uint64_t cycle) const {
+    uint32_t staircase = staircase_part;
+    uint32_t rs = rs_part;
+    for (const Change& c : changes) {
+      if (c.cycle > cycle) continue;
+      if (c.kind == Change::kStaircase) staircase = c.value;
+      if (c.kind == Change::kRs) rs = c.value;
+    }
+    return staircase + rs;
+  }
+
+  bool degrade_at(uint64_t cycle) const {
+    bool degrade = signal_degrade;
+    for (const Change& c : changes)
+      if (c.cycle <= cycle && c.kind == Change::kDegrade) degrade = c.value != 0;
+    return degrade;
+  }
+
+  // Changes that show by `cycle` take effect, in the order they were made
+  void apply_changes(uint64_t cycle) {
+    for (auto it = changes.begin(); it != changes.end();) {
+      if (it->cycle > cycle) {
+        ++it;
+        continue;
+      }
+      if (it->kind == Change::kStaircase) staircase_part = it->value;
+      if (it->kind == Change::kRs) rs_part = it->value;
+      if (it->kind == Change::kDegrade) signal_degrade = it->value != 0;
+      it = changes.erase(it);
+    }
   }
 
   void freeze_block(int64_t g, uint64_t period_start) {
@@ -796,8 +854,8 @@ struct RxModel::Impl {
   }
 
   // Corrected ones and zeros go by the bit value just before each flip. The
-  // model applies a period's flips when it runs the period, so the corrected
-  // count of a frame time is not cycle exact; the totals are.
+  // model applies a period's flips when it runs the period, so a count read in
+  // mid-period is not cycle exact; the totals after s + T_SCHED are.
   void apply_flips() {
     for (const FlipRecord& fl : window.take_flips()) {
       const int64_t mf = fl.block / kBlocksPerMf;
@@ -812,7 +870,6 @@ struct RxModel::Impl {
         ++counters.corrected_ones;
       else
         ++counters.corrected_zeros;
-      ++frame_time_corrected;
     }
   }
 
@@ -852,7 +909,7 @@ struct RxModel::Impl {
       w->data.set_byte(fb % kWordBytes, row[j]);
       counters.corrected_ones += __builtin_popcount(diff & before[j]);
       counters.corrected_zeros += __builtin_popcount(diff & ~before[j]);
-      frame_time_corrected += __builtin_popcount(diff);
+      rs_corrected += __builtin_popcount(diff);
     }
   }
 
@@ -1002,6 +1059,7 @@ struct RxModel::Impl {
     depart(t);
     release_blocks();
     now = t;
+    apply_changes(t);
   }
 
   // Blocks two behind the oldest stored word are gone from the line side
@@ -1059,10 +1117,14 @@ RxStatus RxModel::status() const {
   s.mode = impl_->mode_known ? impl_->mode : Mode::kStaircase;
   s.mode_known = impl_->mode_known;
   s.signal_degrade = impl_->signal_degrade;
+  s.frame_corr = impl_->frame_corr_at(impl_->now);
   return s;
 }
 
 const RxConfig& RxModel::config() const { return impl_->cfg; }
+
+uint32_t RxModel::frame_corr(uint64_t cycle) const { return impl_->frame_corr_at(cycle); }
+bool RxModel::signal_degrade(uint64_t cycle) const { return impl_->degrade_at(cycle); }
 
 void RxModel::force_out_of_frame() { impl_->force_out_of_frame(); }
 

@@ -41,8 +41,8 @@ void test_early_departure(Result& r, const RunOptions& o) {
   r.check(b.rx.flagged(1) > 0, "no word flagged unprotected");
 }
 
-// Signal degrade raised at BER 1e-3 against a low threshold, and cleared at BER 0. Flips
-// land once a period, about every second frame time, so one frame time decides.
+// Signal degrade raised at BER 1e-3 against a low threshold, and cleared at BER 0, with
+// one frame start deciding each way
 void test_signal_degrade(Result& r, const RunOptions& o) {
   const uint32_t threshold = 40;
   const int frames = 1;

@@ -1262,6 +1262,118 @@ void test_veto_passes_cap(Result& r, const RunOptions& o) {
   r.check(tally.words > 100 * dsn::kPayloadWords, "only %llu client words", static_cast<unsigned long long>(tally.words));
 }
 
+// ---------------------------------------------------------------------------
+// FRAME_CORR and signal degrade at a steady BER
+
+// FRAME_CORR and STATUS.SD read once a frame time and compared with the model in the
+// cycle of each read's setup phase
+struct FrameCorrReads {
+  std::vector<uint32_t> values;
+  std::vector<uint32_t> expected;
+  std::vector<bool> degrade;
+  uint64_t outside = 0;
+  int reports = 0;
+};
+
+// Reads in the middle of the frame time that starts with receive frame `frame`, clear
+// of the cycles in which a period update shows (s + T_SCHED + 16)
+void read_frame_corr(Result& r, Bench& b, uint64_t frame, FrameCorrReads& reads) {
+  const uint64_t bit = frame * dsn::kFrameBits;
+  b.run_until([&] { return b.line.has_arrived(bit); }, 4 * kFrame, "frame start");
+  uint64_t when = b.line.arrival_of_bit(bit) + kFrame / 2;
+  const uint64_t shows_after = static_cast<uint64_t>(b.model->config().t_sched) + 16;
+  for (int64_t block = next_block(b) - 3; block < next_block(b); ++block) {
+    if (block < 0) continue;
+    const uint64_t update = b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + shows_after;
+    if (update + 4 >= when && update <= when + 8) when = update + 8;
+  }
+  b.run(when - std::min(when, b.cycle()));
+  const uint64_t cycle = b.cycle();
+  const uint32_t expected = b.model->frame_corr(cycle);
+  const uint32_t value = b.read(DSN_REG_FRAME_CORR);
+  const bool expected_sd = b.model->signal_degrade(b.cycle());
+  const bool sd = (b.read(DSN_REG_STATUS) & DSN_STATUS_SD_MASK) != 0;
+  reads.values.push_back(value);
+  reads.expected.push_back(expected);
+  reads.degrade.push_back(sd);
+  if (value == expected && sd == expected_sd) return;
+  ++reads.outside;
+  if (reads.reports++ < 6)
+    r.fail("receive frame %llu, cycle %llu: FRAME_CORR reads %u and STATUS.SD %d, model %u and %d",
+           static_cast<unsigned long long>(frame), static_cast<unsigned long long>(cycle), value, sd, expected,
+           expected_sd);
+}
+
+std::string list_values(const std::vector<uint32_t>& values, size_t from, size_t to) {
+  std::string text;
+  for (size_t i = from; i < std::min(to, values.size()); ++i) text += " " + std::to_string(values[i]);
+  return text;
+}
+
+// At BER 1.5e-3 a block holds about 390 errors, so FRAME_CORR reads about 195 once the
+// decoding has caught up, and stays near it from one frame time to the next. With
+// SD_THRESHOLD 40 and SD_FRAMES at its reset value 8, signal degrade rises at the
+// eighth degraded frame start, and clears at the eighth good one after the errors stop.
+void test_frame_corr_steady(Result& r, const RunOptions& o) {
+  constexpr uint32_t kThreshold = 40;
+  constexpr uint64_t kNoisyFrames = 60;
+  constexpr uint64_t kCleanFrames = 30;
+  constexpr uint64_t kCaughtUp = 24;  // frames after the lock, from the model's acquisition transient
+  const double ber = 1.5e-3;
+  Bench b(r, o, (kNoisyFrames + kCleanFrames + 40) * kFrame * 2);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_SD_THRESHOLD, kThreshold);
+  b.read_build();
+  b.set_rx_force(kForceStaircase);
+  const uint32_t sd_frames = b.read(DSN_REG_SD_FRAMES);
+  r.check(sd_frames == 8, "SD_FRAMES reads %u, reset value 8", sd_frames);
+  dsn::RxConfig config = b.rx_config();
+  config.sd_threshold = kThreshold;
+  config.sd_frames = static_cast<int>(sd_frames);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(ber));
+
+  FrameCorrReads reads;
+  uint64_t frame = 1;
+  for (; frame <= kNoisyFrames; ++frame) read_frame_corr(r, b, frame, reads);
+  b.line.set_ber(0);
+  const uint64_t clean_from = b.line.words_out() / kFrame + 1;
+  for (; frame <= kNoisyFrames + kCleanFrames; ++frame) read_frame_corr(r, b, frame, reads);
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  finish_loop(r, b, false);
+
+  r.note("FRAME_CORR by frame time:%s", list_values(reads.values, 0, reads.values.size()).c_str());
+  r.note("model:%s", list_values(reads.expected, 0, reads.expected.size()).c_str());
+  std::string degrade;
+  for (bool d : reads.degrade) degrade += d ? '1' : '0';
+  r.note("STATUS.SD by frame time: %s; errors stop from receive frame %llu", degrade.c_str(),
+         static_cast<unsigned long long>(clean_from));
+  r.note("%llu of %zu reads differ from the model", static_cast<unsigned long long>(reads.outside),
+         reads.values.size());
+
+  // Steady within half of the expected value once the decoding has caught up
+  const double expected = ber * dsn::kBlockSize * dsn::kBlockSize / 2;
+  uint64_t unsteady = 0;
+  for (uint64_t i = kCaughtUp; i + 1 < kNoisyFrames; ++i)
+    unsteady += reads.values[i] < 0.5 * expected || reads.values[i] > 1.5 * expected;
+  r.check(unsteady == 0, "%llu reads of FRAME_CORR from frame time %llu to %llu lie outside %.0f to %.0f:%s",
+          static_cast<unsigned long long>(unsteady), static_cast<unsigned long long>(kCaughtUp + 1),
+          static_cast<unsigned long long>(kNoisyFrames - 1), 0.5 * expected, 1.5 * expected,
+          list_values(reads.values, kCaughtUp, kNoisyFrames - 1).c_str());
+  r.check(reads.degrade[kNoisyFrames - 1], "STATUS.SD is 0 after %llu frame times at BER %g",
+          static_cast<unsigned long long>(kNoisyFrames), ber);
+  r.check(irq & DSN_IRQ_SD_MASK, "IRQ_STATUS 0x%03x without the signal-degrade bit", irq);
+  r.check(!reads.degrade.back() && reads.values.back() == 0,
+          "STATUS.SD %d and FRAME_CORR %u %llu frame times after the errors stopped", static_cast<int>(reads.degrade.back()),
+          reads.values.back(), static_cast<unsigned long long>(kCleanFrames));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1285,6 +1397,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
       {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
+      {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
   };
   return cases;
 }
