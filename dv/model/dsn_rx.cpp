@@ -684,13 +684,15 @@ struct RxModel::Impl {
     periods.push_back(p);
   }
 
-  // A pending period runs once set k is complete or C_WAIT has passed
+  // A pending period runs once set k is complete or C_WAIT has passed. The wait
+  // includes cycle s + C_WAIT, because push() lets time pass up to an arrival
+  // before it takes the word, and B_k completing in that cycle keeps set k live.
   void run_periods(uint64_t t) {
     while (!periods.empty()) {
       const Period& p = periods.front();
       auto it = blocks.find(p.newest);
       const bool complete = it != blocks.end() && it->second.complete && it->second.complete_arrival <= p.start + cfg.c_wait;
-      if (!complete && t < p.start + cfg.c_wait) return;
+      if (!complete && t <= p.start + cfg.c_wait) return;
       execute(p, complete);
       periods.pop_front();
     }

@@ -1263,6 +1263,150 @@ void test_veto_passes_cap(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
+// Overrun at the operating point
+
+// The line carries noise from the word `from` on until `noise` is cleared. The
+// stream keeps its place, so blocks keep their line positions.
+struct LineNoise {
+  bool on = false;
+  uint64_t until = 0;  // receive line word where noise ends, when set
+  dsn::Xoshiro256 rng;
+  explicit LineNoise(uint64_t seed) : rng(seed) {}
+  void attach(Bench& b) {
+    b.line.corrupt = [this](uint64_t word, Word& data) {
+      if (on || word < until) data = random_word(rng);
+    };
+  }
+};
+
+// Runs until the model has the multiframe lock and returns the lock cycle
+uint64_t wait_lock(Bench& b, uint64_t frames) {
+  b.run_until([&] { return b.model->status().mf_locked; }, frames * kFrame, "multiframe lock");
+  return b.cycle();
+}
+
+// After a lock the first periods in which all four sets are live carry the errors
+// that built up while the window filled. The far end starts at MFAS `first_mfas`
+// (the line carries noise before), and later the lock is lost to noise and
+// recovered at BERs below the operating point. No lock may add to OVERRUNS.
+void overrun_after_lock(Result& r, const RunOptions& o, int first_mfas, WordTally& tally, PeriodCounters& counters) {
+  Bench b(r, o, 260 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  b.rule.set_warmup_frames(UINT64_MAX);
+  tally_words(b, tally);
+  LineNoise noise(o.seed + 313 + first_mfas);
+  noise.until = static_cast<uint64_t>(first_mfas) * kFrame;
+  noise.attach(b);
+
+  const double relock_ber[] = {4.5e-3, 3.2e-3, 3.5e-3, 3.9e-3};
+  for (double ber : relock_ber) {
+    b.line.set_ber(ber);
+    const uint64_t lock = wait_lock(b, 48);
+    const uint32_t before = b.read(DSN_REG_OVERRUNS);
+    // Twelve block periods cover the first with all four sets live, about 2,250 cycles on
+    uint64_t start = 0;
+    for (int64_t block = next_block(b), end = block + 12; block < end; ++block)
+      start = check_period(r, b, block, counters);
+    const uint32_t after = b.read(DSN_REG_OVERRUNS);
+    r.note("far end from MFAS %d, BER %g: multiframe lock in cycle %llu, OVERRUNS %u before and %u up to cycle %llu",
+           first_mfas, ber, static_cast<unsigned long long>(lock), before, after,
+           static_cast<unsigned long long>(start));
+    r.check(after == before, "OVERRUNS goes from %u to %u after the multiframe lock in cycle %llu at BER %g", before,
+            after, static_cast<unsigned long long>(lock), ber);
+
+    // Noise until the multiframe lock is lost, which flushes the window
+    noise.on = true;
+    b.run_until([&] { return !b.model->status().mf_locked; }, 12 * kFrame, "loss of multiframe lock");
+    b.run(kFrame);
+    noise.on = false;
+  }
+  b.line.set_ber(4.5e-3);
+  wait_lock(b, 16);
+  run_periods(r, b, 16, counters);
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "far end from MFAS %d: %llu client words differ from the model", first_mfas,
+          static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(b.model->counters().flushes >= 5, "model saw %llu flushes, five locks expected",
+          static_cast<unsigned long long>(b.model->counters().flushes));
+}
+
+void test_overrun_lock_4p5e3(Result& r, const RunOptions& o) {
+  WordTally tally;
+  PeriodCounters counters;
+  for (int mfas : {28, 1}) overrun_after_lock(r, o, mfas, tally, counters);
+  note_tally(r, tally);
+  note_periods(r, counters);
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words (%llu bits)",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits));
+}
+
+// Holds the line without valid words just after each of `periods` period starts, so
+// that the newest block B_k completes exactly `completion` cycles after the start.
+// Periods where B_k is already complete, or would complete later than that without a
+// hold, are passed over. Gives the held periods' blocks.
+std::vector<int64_t> hold_periods(Result& r, Bench& b, int periods, uint64_t completion) {
+  std::vector<int64_t> held;
+  std::vector<uint64_t> holds;
+  int passed_over = 0;
+  for (int64_t block = next_block(b); static_cast<int>(held.size()) < periods; ++block) {
+    const uint64_t bit = stream_bit(b, block, 0, 0);
+    if (!b.run_until([&] { return b.line.has_arrived(bit); }, 16 * kFrame, "period start")) break;
+    const uint64_t start = b.line.arrival_of_bit(bit);
+
+    // B_k is block - 1. Once the hold ends, the words up to its last one follow
+    // one a cycle.
+    const uint64_t last_bit = stream_bit(b, block - 1, dsn::kBlockSize - 1, dsn::kBlockSize - 1);
+    const uint64_t last_word = last_bit / dsn::kWordBits;
+    const uint64_t next_word = b.line.words_out();
+    const uint64_t unheld = b.cycle() + (last_word - next_word);
+    if (last_word < next_word || unheld > start + completion) {
+      ++passed_over;
+      continue;
+    }
+    const uint64_t hold = start + completion - unheld;
+    b.line_stopped = true;
+    b.run(hold);
+    b.line_stopped = false;
+
+    b.run_until([&] { return b.line.has_arrived(last_bit); }, 4 * kFrame, "newest block complete");
+    const uint64_t complete = b.line.arrival_of_bit(last_bit);
+    r.check(complete == start + completion, "block %lld completes %llu cycles after its period start, %llu intended",
+            static_cast<long long>(block - 1), static_cast<unsigned long long>(complete - start),
+            static_cast<unsigned long long>(completion));
+    held.push_back(block);
+    holds.push_back(hold);
+  }
+  if (!holds.empty())
+    r.note("%zu periods held from block %lld on, for %llu to %llu cycles, %d passed over", held.size(),
+           static_cast<long long>(held.front()),
+           static_cast<unsigned long long>(*std::min_element(holds.begin(), holds.end())),
+           static_cast<unsigned long long>(*std::max_element(holds.begin(), holds.end())), passed_over);
+  return held;
+}
+
+// In steady state at the operating point, twelve periods whose newest block
+// completes exactly at s + C_WAIT, the latest that keeps set k live. Every period
+// then decodes four live sets from C_WAIT on, and no overrun may occur.
+void test_overrun_c_wait(Result& r, const RunOptions& o) {
+  Bench b(r, o, 120 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, 40, counters);
+  const uint32_t before = b.read(DSN_REG_OVERRUNS);
+  const uint64_t c_wait = static_cast<uint64_t>(b.model->config().c_wait);
+  hold_periods(r, b, 12, c_wait);
+  const uint32_t after = b.read(DSN_REG_OVERRUNS);
+  r.note("OVERRUNS %u before the held periods and %u after them", before, after);
+  r.check(after == 0, "OVERRUNS reads %u after twelve periods whose newest block completes at s + C_WAIT", after);
+  run_periods(r, b, 20, counters);
+  finish_exact(r, b, tally, model_words, counters);
+}
+
+// ---------------------------------------------------------------------------
 // FRAME_CORR and signal degrade at a steady BER
 
 // FRAME_CORR and STATUS.SD read once a frame time and compared with the model in the
@@ -1397,6 +1541,8 @@ const std::vector<TestCase>& rx_test_cases() {
       {"early_departure_edge_3841", test_early_departure_edge_3841, Set::kCi},
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
       {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
+      {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
+      {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
   };
   return cases;
