@@ -1407,6 +1407,29 @@ void test_overrun_c_wait(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
+// Newest block after C_WAIT
+
+// Twelve periods in a row whose newest block completes two cycles after s + C_WAIT,
+// so set k is not live in them and decodes first at d = 1 in the next period.
+// Ordinary traffic follows, in whose first period the G_MAX count runs out.
+void test_newest_after_c_wait(Result& r, const RunOptions& o) {
+  Bench b(r, o, 120 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, 40, counters);
+  const uint64_t budget_before = b.model->counters().budget_hits;
+  const uint64_t c_wait = static_cast<uint64_t>(b.model->config().c_wait);
+  hold_periods(r, b, 12, c_wait + 2);
+  run_periods(r, b, 20, counters);
+  r.note("model: G_MAX reached in %llu periods from the held ones on",
+         static_cast<unsigned long long>(b.model->counters().budget_hits - budget_before));
+  finish_exact(r, b, tally, model_words, counters);
+}
+
+// ---------------------------------------------------------------------------
 // FRAME_CORR and signal degrade at a steady BER
 
 // FRAME_CORR and STATUS.SD read once a frame time and compared with the model in the
@@ -1543,6 +1566,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
       {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
       {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
+      {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
   };
   return cases;
