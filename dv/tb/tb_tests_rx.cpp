@@ -1430,6 +1430,71 @@ void test_newest_after_c_wait(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
+// Repeated far-end restarts
+
+// The far end restarts at MFAS 0 with a new chain, at the bit position of the old
+// frames, where MFAS 30, 13, 10, 7 and 8 of the running chain were due. The receiver
+// loses the multiframe lock at the fifth mismatch and locks again two frames later,
+// at MFAS 5 every time, so the same block numbers come back after each flush.
+void far_end_restarts(Result& r, const RunOptions& o, double ber) {
+  const int due[] = {30, 13, 10, 7, 8};
+  Bench b(r, o, 160 * kFrame * 4);
+  loop_start(b, ber);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  uint64_t chain_first_word = 0;  // transmit line word of frame 0 of the running chain
+  uint64_t last_chain_words = 0;  // client words of the last chain that reached the client
+  const auto tallied = b.rule.on_word;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    tallied(out, place);
+    last_chain_words += place.frame_word >= chain_first_word;
+  };
+
+  int locked_before = 0;  // restarts that found the receiver in multiframe lock
+  for (int mfas : due) {
+    b.run_until([&] { return b.tx.line_words() >= chain_first_word + mfas * kFrame; }, 40 * kFrame, "restart point");
+    b.tx_ready = Pattern::never();
+    locked_before += b.model->status().mf_locked;
+    b.run(20);
+    b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+    b.run(8);
+    b.tx.datapath_reset();
+    b.write(DSN_REG_CTRL, 0);
+    b.run(8);
+    chain_first_word = b.tx.line_words();
+    b.tx_ready = Pattern::always();
+  }
+  run_frames(b, 30);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  const bool locked_after = b.model->status().mf_locked;
+  r.check((status & kLocked) == kLocked, "not locked after the last restart: STATUS 0x%02x", status);
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+  const dsn::Counters c = b.model->counters();
+  r.note("model: %llu flushes, %llu cut periods; locked before %d of the 5 restarts; %llu client words of the "
+         "last chain",
+         static_cast<unsigned long long>(c.flushes), static_cast<unsigned long long>(c.cut_periods), locked_before,
+         static_cast<unsigned long long>(last_chain_words));
+  r.check(c.flushes >= 6 && locked_before == 5 && locked_after,
+          "model saw %llu flushes, was locked before %d of the 5 restarts and %s at the end",
+          static_cast<unsigned long long>(c.flushes), locked_before, locked_after ? "locked" : "not locked");
+  r.check(last_chain_words > 20 * dsn::kPayloadWords, "only %llu client words of the last chain",
+          static_cast<unsigned long long>(last_chain_words));
+  r.note("model: %llu client words, %llu unflagged with errors", static_cast<unsigned long long>(model_words.tally.words),
+         static_cast<unsigned long long>(model_words.tally.unflagged_wrong));
+  r.check(tally.unflagged_wrong <= model_words.tally.unflagged_wrong, "%llu unflagged wrong words (%llu bits), model %llu",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits),
+          static_cast<unsigned long long>(model_words.tally.unflagged_wrong));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+void test_far_end_restarts_ber0(Result& r, const RunOptions& o) { far_end_restarts(r, o, 0.0); }
+void test_far_end_restarts_1p5e3(Result& r, const RunOptions& o) { far_end_restarts(r, o, 1.5e-3); }
+
+// ---------------------------------------------------------------------------
 // FRAME_CORR and signal degrade at a steady BER
 
 // FRAME_CORR and STATUS.SD read once a frame time and compared with the model in the
@@ -1567,6 +1632,8 @@ const std::vector<TestCase>& rx_test_cases() {
       {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
       {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
       {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
+      {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
+      {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
   };
   return cases;
