@@ -965,6 +965,44 @@ void test_link_errors() {
         "stall pattern flagged: " + describe(s) + ", rows " + std::to_string(stall.rx.counters().uncorrectable_rows));
 }
 
+// At a steady BER, FRAME_CORR reads about half the errors of a block in every frame
+// time once the decoding has caught up, signal degrade rises, and both fall back
+// after the errors stop
+void test_link_frame_corr() {
+  RxConfig rc = staircase_config();
+  rc.sd_threshold = 40;
+  rc.sd_frames = 8;
+  Link link(rc, "frame corr");
+  link.ber = 1.5e-3;
+  bool sampling = false;
+  uint32_t low = UINT32_MAX;
+  uint32_t high = 0;
+  bool degraded = false;
+  link.valid = [&](uint64_t cycle) {
+    if (sampling) {
+      const uint32_t value = link.rx.frame_corr(cycle);
+      low = std::min(low, value);
+      high = std::max(high, value);
+      degraded |= link.rx.signal_degrade(cycle);
+    }
+    return true;
+  };
+  for (int f = 0; f < 50; ++f) {
+    sampling = f >= 24;
+    link.send(kPayloadWords, Mode::kStaircase);
+  }
+  sampling = false;
+  link.ber = 0;
+  for (int f = 0; f < 20; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const RxStatus st = link.rx.status();
+  const double expected = 1.5e-3 * kBlockSize * kBlockSize / 2;
+  check(low >= 0.5 * expected && high <= 1.5 * expected && degraded && st.frame_corr == 0 && !st.signal_degrade,
+        "FRAME_CORR at BER 1.5e-3 reads " + std::to_string(low) + " to " + std::to_string(high) +
+            ", signal degrade " + std::to_string(degraded) + ", after the errors " + std::to_string(st.frame_corr) +
+            " and " + std::to_string(st.signal_degrade));
+}
+
 void test_link_realign() {
   RxConfig rc = staircase_config();
   Link link(rc, "realign");
@@ -1767,6 +1805,7 @@ int main() {
   test_link_clean();
   test_link_gapped();
   test_link_errors();
+  test_link_frame_corr();
   test_link_realign();
   test_link_first_block();
   test_link_lof_half_decoded();
