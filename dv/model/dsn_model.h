@@ -304,7 +304,10 @@ class BlockEncoder {
 struct WindowConfig {
   int passes = 4;         // P
   int veto_passes = 2;    // passes of a period with the crossing veto, at most passes - 1
-  int g_max = 384;        // counted groups a period
+  // Runs passes - 1 passes (at least one), with the veto passes still capped at
+  // passes - 1, for a newest block that completes after C_LATE
+  bool one_pass_fewer = false;
+  int g_max = 320;        // counted groups a period
   int lanes = kLanes;     // components a group
   bool newest_veto_from_second_pass = true;
   // Skips a counted group whose nonzero components all failed to decode at
@@ -481,12 +484,13 @@ class TxModel {
 struct RxConfig {
   uint64_t latency = 2541;    // LATENCY.L, values below 1,024 act as 1,024
   int t_sched = 496;          // T_SCHED
-  int c_wait = 128;           // C_WAIT
+  int c_wait = 96;            // C_WAIT
+  int c_late = 64;            // C_LATE
   int f_lead = 6;             // F_LEAD
   int t_stop = 256;           // T_STOP
   int passes = 4;             // DEC_CFG.PASSES
   int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1
-  int g_max = 384;            // G_MAX
+  int g_max = 320;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;
   int fas_tolerance = 3;      // FAS bit errors still good in frame

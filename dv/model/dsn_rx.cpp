@@ -709,6 +709,11 @@ struct RxModel::Impl {
     WindowConfig wc = window.config();
     wc.passes = p.passes;
     wc.veto_passes = p.veto;
+    // Set k live but late: one pass fewer
+    auto newest = blocks.find(k);
+    wc.one_pass_fewer = newest_complete && newest != blocks.end() && newest->second.in_window &&
+                        newest->second.decoded && !newest->second.frozen &&
+                        newest->second.complete_arrival > p.start + static_cast<uint64_t>(cfg.c_late);
     wc.g_max = cfg.g_max;
     for (int i = 0; i < 4; ++i) wc.order[i] = cfg.pass_order[i];
     window.set_config(wc);

@@ -311,8 +311,9 @@ PeriodStats StaircaseWindow::run_period(int64_t k, bool newest_live) {
     return slot && slot->set_valid && !slot->frozen;
   };
 
+  const int passes = config_.one_pass_fewer ? std::max(1, config_.passes - 1) : config_.passes;
   bool stop = false;
-  for (int pass = 0; pass < config_.passes && !stop; ++pass) {
+  for (int pass = 0; pass < passes && !stop; ++pass) {
     // Nonzero flags of the live sets at the pass start
     capture_.clear();
     bool any = false;

@@ -1386,8 +1386,8 @@ std::vector<int64_t> hold_periods(Result& r, Bench& b, int periods, uint64_t com
 }
 
 // In steady state at the operating point, twelve periods whose newest block
-// completes exactly at s + C_WAIT, the latest that keeps set k live. Every period
-// then decodes four live sets from C_WAIT on, and no overrun may occur.
+// completes exactly at s + C_WAIT, the latest that keeps set k live. Such a period
+// runs one pass fewer, and no overrun may occur.
 void test_overrun_c_wait(Result& r, const RunOptions& o) {
   Bench b(r, o, 120 * kFrame * 2);
   loop_start(b, 4.5e-3);

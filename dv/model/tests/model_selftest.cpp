@@ -1,4 +1,5 @@
 // Self-tests of the reference model
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <cstdlib>
@@ -556,13 +557,19 @@ void test_window_vetoes() {
   struct Case {
     int passes;
     int veto;
+    bool fewer;
     bool fixed;
   };
-  // VETO_PASSES acts as at most P - 1, so the last pass of the period always fixes it
-  for (const Case& cs : {Case{1, 1, true}, Case{1, 0, true}, Case{2, 1, true}, Case{2, 2, true}, Case{3, 8, true}}) {
+  // VETO_PASSES acts as at most P - 1, so the last pass of the period fixes it. A
+  // period that runs one pass fewer keeps that cap, so with P = 3 and two veto
+  // passes it vetoes both of its passes and leaves the codeword.
+  for (const Case& cs : {Case{1, 1, false, true}, Case{1, 0, false, true}, Case{2, 1, false, true},
+                         Case{2, 2, false, true}, Case{3, 8, false, true}, Case{3, 1, true, true},
+                         Case{3, 2, true, false}, Case{1, 1, true, true}}) {
     WindowConfig wc;
     wc.passes = cs.passes;
     wc.veto_passes = cs.veto;
+    wc.one_pass_fewer = cs.fewer;
     wc.lanes = 4;
     StaircaseWindow win(code, wc);
     for (int k = 0; k < 4; ++k) {
@@ -576,10 +583,13 @@ void test_window_vetoes() {
     const bool fixed = win.bits(1) == clean[1];
     std::string why;
     const bool inv = win.check_invariant(&why);
-    check(zero_before && fixed == cs.fixed && inv &&
-              st.veto_crossing == static_cast<int>(column_word.size()) * std::min(cs.veto, cs.passes - 1),
-          "crossing veto, P = " + std::to_string(cs.passes) + ", veto passes " + std::to_string(cs.veto) +
-              ": fixed " + std::to_string(fixed) + ", crossing vetoes " + std::to_string(st.veto_crossing));
+    const int run = cs.fewer ? std::max(1, cs.passes - 1) : cs.passes;
+    const int vetoed = std::min({cs.veto, cs.passes - 1, run});
+    check(zero_before && fixed == cs.fixed && inv && st.passes_run <= run &&
+              st.veto_crossing == static_cast<int>(column_word.size()) * vetoed,
+          "crossing veto, P = " + std::to_string(cs.passes) + (cs.fewer ? " less one" : "") + ", veto passes " +
+              std::to_string(cs.veto) + ": fixed " + std::to_string(fixed) + ", crossing vetoes " +
+              std::to_string(st.veto_crossing));
   }
 
   // A flip into the frozen B_0 is vetoed whole
