@@ -303,12 +303,13 @@ class BlockEncoder {
 
 struct WindowConfig {
   int passes = 4;         // P
-  int veto_passes = 2;    // passes of a period with the crossing veto, 0 = never
+  int veto_passes = 2;    // passes of a period with the crossing veto, at most passes - 1
+  // Runs passes - 1 passes (at least one), with the veto passes still capped at
+  // passes - 1, for a newest block that completes after C_LATE
+  bool one_pass_fewer = false;
   int g_max = 320;        // counted groups a period
   int lanes = kLanes;     // components a group
   bool newest_veto_from_second_pass = true;
-  // Set k completed after C_LATE: a live set k leaves the period P - 1 passes
-  bool newest_after_late = false;
   // Skips a counted group whose nonzero components all failed to decode at
   // their present state, as a design may; the result must not change
   bool skip_failed_groups = false;
@@ -488,7 +489,7 @@ struct RxConfig {
   int f_lead = 6;             // F_LEAD
   int t_stop = 256;           // T_STOP
   int passes = 4;             // DEC_CFG.PASSES
-  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, 0 = never
+  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1
   int g_max = 320;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;
@@ -552,8 +553,6 @@ struct Counters {
   uint64_t vetoes_frozen = 0;
   uint64_t vetoes_chain = 0;
   uint64_t vetoes_status = 0;
-  uint32_t last_frame_corrected = 0;
-  std::vector<uint32_t> frame_corrected;  // per departing frame
   // Flips of periods that a flush cut, by the bit value before each flip. A
   // design may lack any of them, so CORR_ONES lies between corrected_ones -
   // cut_ones and corrected_ones, and likewise for zeros.
@@ -577,6 +576,7 @@ struct RxStatus {
   Mode mode = Mode::kStaircase;  // reads staircase while the mode is unknown
   bool mode_known = false;
   bool signal_degrade = false;
+  uint32_t frame_corr = 0;  // FRAME_CORR
 };
 
 class RxModel {
@@ -595,6 +595,10 @@ class RxModel {
   Counters counters() const;
   RxStatus status() const;
   const RxConfig& config() const;
+  // FRAME_CORR and STATUS.SD as they read in `cycle`, from the model's time up to
+  // the nine cycles by which a frame start shows
+  uint32_t frame_corr(uint64_t cycle) const;
+  bool signal_degrade(uint64_t cycle) const;
   // Register writes that the design shadows (passes at a period start,
   // thresholds at a frame boundary, mode at a multiframe boundary)
   void write_passes(int passes);

@@ -190,7 +190,10 @@ void Bench::tick() {
       model->advance(t);
     }
     ClientOut out;
-    while (model->pop(out)) rx.expect(out);
+    while (model->pop(out)) {
+      if (on_expected) on_expected(out);
+      rx.expect(out);
+    }
     if (deskew && model->take_lane_release()) deskew->release_lanes();
   }
 

@@ -31,25 +31,27 @@ struct WordTally {
   std::vector<std::string> unflagged_examples;
 };
 
-void tally_words(Bench& b, WordTally& tally) {
-  b.rule.on_word = [&b, &tally](const ClientOut& out, const PayloadPlace& place) {
-    const int errors = bit_errors(out.data, b.history.word(place.sequence));
-    ++tally.words;
-    tally.wrong += errors != 0;
-    tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
-    tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
-    if (errors && !(out.user & kFlags)) {
-      ++tally.unflagged_wrong;
-      tally.unflagged_bits += errors;
-      if (tally.unflagged_examples.size() < 64) {
-        char text[160];
-        std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, %d bits",
-                      static_cast<unsigned long long>(out.cycle),
-                      static_cast<unsigned long long>(place.frame_word / kFrame), place.index, errors);
-        tally.unflagged_examples.emplace_back(text);
-      }
+void count_word(const Bench& b, WordTally& tally, const ClientOut& out, const PayloadPlace& place) {
+  const int errors = bit_errors(out.data, b.history.word(place.sequence));
+  ++tally.words;
+  tally.wrong += errors != 0;
+  tally.unprotected += (out.user & dsn::kUserUnprotected) != 0;
+  tally.rs_words += (out.user & dsn::kUserRsMode) != 0;
+  if (errors && !(out.user & kFlags)) {
+    ++tally.unflagged_wrong;
+    tally.unflagged_bits += errors;
+    if (tally.unflagged_examples.size() < 64) {
+      char text[160];
+      std::snprintf(text, sizeof text, "cycle %llu, transmit frame %llu payload word %d, %d bits",
+                    static_cast<unsigned long long>(out.cycle),
+                    static_cast<unsigned long long>(place.frame_word / kFrame), place.index, errors);
+      tally.unflagged_examples.emplace_back(text);
     }
-  };
+  }
+}
+
+void tally_words(Bench& b, WordTally& tally) {
+  b.rule.on_word = [&b, &tally](const ClientOut& out, const PayloadPlace& place) { count_word(b, tally, out, place); };
 }
 
 void note_tally(Result& r, const WordTally& t) {
@@ -1299,6 +1301,492 @@ void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// ---------------------------------------------------------------------------
+// Decode periods against the model, period by period
+
+// Correction counters compared once a period, by how far they lie from the model
+struct PeriodCounters {
+  uint64_t periods = 0;
+  uint64_t outside = 0;
+  int reports = 0;
+};
+
+// Runs through the period that block `block` starts and compares CORR_ONES and
+// CORR_ZEROS at s + T_SCHED + 16 with the model's count at s + T_SCHED, which holds
+// every flip of that period and none of the next. Flips of a period that a flush
+// cut may be missing, so the design may lie below the model by the cut flips.
+// Returns the period start, or UINT64_MAX when it was not reached.
+uint64_t check_period(Result& r, Bench& b, int64_t block, PeriodCounters& counters) {
+  const uint64_t bit = stream_bit(b, block, 0, 0);
+  if (!b.run_until([&] { return b.line.has_arrived(bit); }, 16 * kFrame, "period start")) return UINT64_MAX;
+  const uint64_t start = b.line.arrival_of_bit(bit);
+  const uint64_t t_sched = static_cast<uint64_t>(b.model->config().t_sched);
+  if (b.cycle() > start + t_sched) return start;
+  b.run(start + t_sched - b.cycle());
+  const dsn::Counters c = b.model->counters();
+  b.run(start + t_sched + 16 - b.cycle());
+  const uint32_t ones = b.read(DSN_REG_CORR_ONES);
+  const uint32_t zeros = b.read(DSN_REG_CORR_ZEROS);
+  ++counters.periods;
+  const bool ones_in = ones <= c.corrected_ones && ones + c.cut_ones >= c.corrected_ones;
+  const bool zeros_in = zeros <= c.corrected_zeros && zeros + c.cut_zeros >= c.corrected_zeros;
+  if (ones_in && zeros_in) return start;
+  ++counters.outside;
+  if (counters.reports++ < 4)
+    r.fail("CORR_ONES and CORR_ZEROS at period start + T_SCHED + 16 of block %lld (period start cycle %llu) read %u "
+           "and %u, model %llu and %llu (%llu and %llu of them in cut periods)",
+           static_cast<long long>(block), static_cast<unsigned long long>(start), ones, zeros,
+           static_cast<unsigned long long>(c.corrected_ones), static_cast<unsigned long long>(c.corrected_zeros),
+           static_cast<unsigned long long>(c.cut_ones), static_cast<unsigned long long>(c.cut_zeros));
+  return start;
+}
+
+void note_periods(Result& r, const PeriodCounters& counters) {
+  r.note("correction counters compared with the model in %llu periods, outside its count in %llu",
+         static_cast<unsigned long long>(counters.periods), static_cast<unsigned long long>(counters.outside));
+}
+
+// First block whose period has not started yet
+int64_t next_block(const Bench& b) {
+  int64_t block = static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize));
+  while (b.line.has_arrived(stream_bit(b, block, 0, 0))) ++block;
+  return block;
+}
+
+// Runs period by period until `frames` more transmit frames are checked
+void run_periods(Result& r, Bench& b, uint64_t frames, PeriodCounters& counters) {
+  const uint64_t target = b.tx.frames() + frames;
+  for (int64_t block = next_block(b); b.tx.frames() < target; ++block)
+    if (check_period(r, b, block, counters) == UINT64_MAX) break;
+}
+
+// The model's own client words, placed and tallied like the design's, so that a wrong
+// word without a flag can be laid to the specified decoding or to the design
+struct ModelWords {
+  Bench& bench;
+  ClientRule rule;
+  WordTally tally;
+  ModelWords(Result& r, Bench& b) : bench(b), rule(r, b.history, b.line) {
+    const dsn::RxConfig& config = b.model->config();
+    rule.set_delay(std::max<uint64_t>(config.latency, 1024) + config.d_rx);
+    rule.on_word = [this](const ClientOut& out, const PayloadPlace& place) { count_word(bench, tally, out, place); };
+    b.on_expected = [this](const ClientOut& out) { rule.seen(out); };
+  }
+  ~ModelWords() { bench.on_expected = nullptr; }
+  ModelWords(const ModelWords&) = delete;
+  ModelWords& operator=(const ModelWords&) = delete;
+};
+
+// Every client word, flag and per-period count equal to the model, and no wrong word
+// without a flag
+void finish_exact(Result& r, Bench& b, const WordTally& tally, const ModelWords& model,
+                  const PeriodCounters& counters) {
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  note_periods(r, counters);
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+  r.note("model: %llu client words, %llu with payload errors, %llu unflagged with errors (%llu bits)",
+         static_cast<unsigned long long>(model.tally.words), static_cast<unsigned long long>(model.tally.wrong),
+         static_cast<unsigned long long>(model.tally.unflagged_wrong),
+         static_cast<unsigned long long>(model.tally.unflagged_bits));
+  for (const std::string& text : model.tally.unflagged_examples)
+    r.note("unflagged wrong word of the model: %s", text.c_str());
+  // Where the specified decoding itself leaves wrong words unflagged, only a design that
+  // departs from it is held to account here
+  r.check(tally.unflagged_wrong <= model.tally.unflagged_wrong, "%llu unflagged wrong words (%llu bits), model %llu",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits),
+          static_cast<unsigned long long>(model.tally.unflagged_wrong));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(counters.periods > 0, "no period compared");
+}
+
+// Powers on with DEC_CFG written before any traffic, RX_MODE.FORCE at staircase
+void start_with_dec_cfg(Bench& b, double ber, uint32_t dec_cfg) {
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_DEC_CFG, dec_cfg);
+  b.read_build();
+  b.set_rx_force(kForceStaircase);
+  dsn::RxConfig config = b.rx_config();
+  config.passes = static_cast<int>(dec_cfg & 0xF);
+  config.veto_passes = static_cast<int>(dec_cfg >> 4 & 0xF);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(ber));
+}
+
+// ---------------------------------------------------------------------------
+// VETO_PASSES at or above PASSES
+
+// DEC_CFG 0x44 asks for the veto in all four passes. It reads back as written, and
+// the period decodes with the veto in the first three only, so the last pass can
+// undo a miscorrection.
+void test_veto_passes_cap(Result& r, const RunOptions& o) {
+  constexpr uint32_t kDecCfg = 0x44;
+  const double ber = 3e-3;
+  const uint64_t frames = frames_scaled(o, 122);
+  Bench b(r, o, (frames + 60) * kFrame * 2);
+  start_with_dec_cfg(b, ber, kDecCfg);
+  const uint32_t dec_cfg = b.read(DSN_REG_DEC_CFG);
+  r.check(dec_cfg == kDecCfg, "DEC_CFG reads 0x%02x, 0x%02x written", dec_cfg, kDecCfg);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, frames, counters);
+  finish_exact(r, b, tally, model_words, counters);
+  const dsn::Counters c = b.model->counters();
+  r.note("model: %llu crossing vetoes", static_cast<unsigned long long>(c.vetoes_crossing));
+  r.check(tally.words > 100 * dsn::kPayloadWords, "only %llu client words", static_cast<unsigned long long>(tally.words));
+}
+
+// ---------------------------------------------------------------------------
+// Overrun at the operating point
+
+// The line carries noise from the word `from` on until `noise` is cleared. The
+// stream keeps its place, so blocks keep their line positions.
+struct LineNoise {
+  bool on = false;
+  uint64_t until = 0;  // receive line word where noise ends, when set
+  dsn::Xoshiro256 rng;
+  explicit LineNoise(uint64_t seed) : rng(seed) {}
+  void attach(Bench& b) {
+    b.line.corrupt = [this](uint64_t word, Word& data) {
+      if (on || word < until) data = random_word(rng);
+    };
+  }
+};
+
+// Runs until the model has the multiframe lock and returns the lock cycle
+uint64_t wait_lock(Bench& b, uint64_t frames) {
+  b.run_until([&] { return b.model->status().mf_locked; }, frames * kFrame, "multiframe lock");
+  return b.cycle();
+}
+
+// After a lock the first periods in which all four sets are live carry the errors
+// that built up while the window filled. The far end starts at MFAS `first_mfas`
+// (the line carries noise before), and later the lock is lost to noise and
+// recovered at BERs below the operating point. No lock may add to OVERRUNS.
+void overrun_after_lock(Result& r, const RunOptions& o, int first_mfas, WordTally& tally, PeriodCounters& counters) {
+  Bench b(r, o, 260 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  b.rule.set_warmup_frames(UINT64_MAX);
+  tally_words(b, tally);
+  LineNoise noise(o.seed + 313 + first_mfas);
+  noise.until = static_cast<uint64_t>(first_mfas) * kFrame;
+  noise.attach(b);
+
+  const double relock_ber[] = {4.5e-3, 3.2e-3, 3.5e-3, 3.9e-3};
+  for (double ber : relock_ber) {
+    b.line.set_ber(ber);
+    const uint64_t lock = wait_lock(b, 48);
+    const uint32_t before = b.read(DSN_REG_OVERRUNS);
+    // Twelve block periods cover the first with all four sets live, about 2,250 cycles on
+    uint64_t start = 0;
+    for (int64_t block = next_block(b), end = block + 12; block < end; ++block)
+      start = check_period(r, b, block, counters);
+    const uint32_t after = b.read(DSN_REG_OVERRUNS);
+    r.note("far end from MFAS %d, BER %g: multiframe lock in cycle %llu, OVERRUNS %u before and %u up to cycle %llu",
+           first_mfas, ber, static_cast<unsigned long long>(lock), before, after,
+           static_cast<unsigned long long>(start));
+    r.check(after == before, "OVERRUNS goes from %u to %u after the multiframe lock in cycle %llu at BER %g", before,
+            after, static_cast<unsigned long long>(lock), ber);
+
+    // Noise until the multiframe lock is lost, which flushes the window
+    noise.on = true;
+    b.run_until([&] { return !b.model->status().mf_locked; }, 12 * kFrame, "loss of multiframe lock");
+    b.run(kFrame);
+    noise.on = false;
+  }
+  b.line.set_ber(4.5e-3);
+  wait_lock(b, 16);
+  run_periods(r, b, 16, counters);
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "far end from MFAS %d: %llu client words differ from the model", first_mfas,
+          static_cast<unsigned long long>(b.rx.mismatched()));
+  r.check(b.model->counters().flushes >= 5, "model saw %llu flushes, five locks expected",
+          static_cast<unsigned long long>(b.model->counters().flushes));
+}
+
+void test_overrun_lock_4p5e3(Result& r, const RunOptions& o) {
+  WordTally tally;
+  PeriodCounters counters;
+  for (int mfas : {28, 1}) overrun_after_lock(r, o, mfas, tally, counters);
+  note_tally(r, tally);
+  note_periods(r, counters);
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words (%llu bits)",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits));
+}
+
+// Holds the line without valid words just after each of `periods` period starts, so
+// that the newest block B_k completes exactly `completion` cycles after the start.
+// Periods where B_k is already complete, or would complete later than that without a
+// hold, are passed over. Gives the held periods' blocks.
+std::vector<int64_t> hold_periods(Result& r, Bench& b, int periods, uint64_t completion) {
+  std::vector<int64_t> held;
+  std::vector<uint64_t> holds;
+  int passed_over = 0;
+  for (int64_t block = next_block(b); static_cast<int>(held.size()) < periods; ++block) {
+    const uint64_t bit = stream_bit(b, block, 0, 0);
+    if (!b.run_until([&] { return b.line.has_arrived(bit); }, 16 * kFrame, "period start")) break;
+    const uint64_t start = b.line.arrival_of_bit(bit);
+
+    // B_k is block - 1. Once the hold ends, the words up to its last one follow
+    // one a cycle.
+    const uint64_t last_bit = stream_bit(b, block - 1, dsn::kBlockSize - 1, dsn::kBlockSize - 1);
+    const uint64_t last_word = last_bit / dsn::kWordBits;
+    const uint64_t next_word = b.line.words_out();
+    const uint64_t unheld = b.cycle() + (last_word - next_word);
+    if (last_word < next_word || unheld > start + completion) {
+      ++passed_over;
+      continue;
+    }
+    const uint64_t hold = start + completion - unheld;
+    b.line_stopped = true;
+    b.run(hold);
+    b.line_stopped = false;
+
+    b.run_until([&] { return b.line.has_arrived(last_bit); }, 4 * kFrame, "newest block complete");
+    const uint64_t complete = b.line.arrival_of_bit(last_bit);
+    r.check(complete == start + completion, "block %lld completes %llu cycles after its period start, %llu intended",
+            static_cast<long long>(block - 1), static_cast<unsigned long long>(complete - start),
+            static_cast<unsigned long long>(completion));
+    held.push_back(block);
+    holds.push_back(hold);
+  }
+  if (!holds.empty())
+    r.note("%zu periods held from block %lld on, for %llu to %llu cycles, %d passed over", held.size(),
+           static_cast<long long>(held.front()),
+           static_cast<unsigned long long>(*std::min_element(holds.begin(), holds.end())),
+           static_cast<unsigned long long>(*std::max_element(holds.begin(), holds.end())), passed_over);
+  return held;
+}
+
+// In steady state at the operating point, twelve periods whose newest block
+// completes exactly at s + C_WAIT, the latest that keeps set k live. Such a period
+// runs one pass fewer, and no overrun may occur.
+void test_overrun_c_wait(Result& r, const RunOptions& o) {
+  Bench b(r, o, 120 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, 40, counters);
+  const uint32_t before = b.read(DSN_REG_OVERRUNS);
+  const uint64_t c_wait = static_cast<uint64_t>(b.model->config().c_wait);
+  hold_periods(r, b, 12, c_wait);
+  const uint32_t after = b.read(DSN_REG_OVERRUNS);
+  r.note("OVERRUNS %u before the held periods and %u after them", before, after);
+  r.check(after == 0, "OVERRUNS reads %u after twelve periods whose newest block completes at s + C_WAIT", after);
+  run_periods(r, b, 20, counters);
+  finish_exact(r, b, tally, model_words, counters);
+}
+
+// ---------------------------------------------------------------------------
+// Newest block after C_WAIT
+
+// Twelve periods in a row whose newest block completes two cycles after s + C_WAIT,
+// so set k is not live in them and decodes first at d = 1 in the next period.
+// Ordinary traffic follows, in whose first period the G_MAX count runs out.
+void test_newest_after_c_wait(Result& r, const RunOptions& o) {
+  Bench b(r, o, 120 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, 40, counters);
+  const uint64_t budget_before = b.model->counters().budget_hits;
+  const uint64_t c_wait = static_cast<uint64_t>(b.model->config().c_wait);
+  hold_periods(r, b, 12, c_wait + 2);
+  run_periods(r, b, 20, counters);
+  r.note("model: G_MAX reached in %llu periods from the held ones on",
+         static_cast<unsigned long long>(b.model->counters().budget_hits - budget_before));
+  finish_exact(r, b, tally, model_words, counters);
+}
+
+// ---------------------------------------------------------------------------
+// Repeated far-end restarts
+
+// The far end restarts at MFAS 0 with a new chain, at the bit position of the old
+// frames, where MFAS 30, 13, 10, 7 and 8 of the running chain were due. The receiver
+// loses the multiframe lock at the fifth mismatch and locks again two frames later,
+// at MFAS 5 every time, so the same block numbers come back after each flush.
+void far_end_restarts(Result& r, const RunOptions& o, double ber) {
+  const int due[] = {30, 13, 10, 7, 8};
+  Bench b(r, o, 160 * kFrame * 4);
+  loop_start(b, ber);
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  uint64_t chain_first_word = 0;  // transmit line word of frame 0 of the running chain
+  uint64_t last_chain_words = 0;  // client words of the last chain that reached the client
+  const auto tallied = b.rule.on_word;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    tallied(out, place);
+    last_chain_words += place.frame_word >= chain_first_word;
+  };
+
+  int locked_before = 0;  // restarts that found the receiver in multiframe lock
+  for (int mfas : due) {
+    b.run_until([&] { return b.tx.line_words() >= chain_first_word + mfas * kFrame; }, 40 * kFrame, "restart point");
+    b.tx_ready = Pattern::never();
+    locked_before += b.model->status().mf_locked;
+    b.run(20);
+    b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+    b.run(8);
+    b.tx.datapath_reset();
+    b.write(DSN_REG_CTRL, 0);
+    b.run(8);
+    chain_first_word = b.tx.line_words();
+    b.tx_ready = Pattern::always();
+  }
+  run_frames(b, 30);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  const bool locked_after = b.model->status().mf_locked;
+  r.check((status & kLocked) == kLocked, "not locked after the last restart: STATUS 0x%02x", status);
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  for (const std::string& text : tally.unflagged_examples) r.note("unflagged wrong word: %s", text.c_str());
+  const dsn::Counters c = b.model->counters();
+  r.note("model: %llu flushes, %llu cut periods; locked before %d of the 5 restarts; %llu client words of the "
+         "last chain",
+         static_cast<unsigned long long>(c.flushes), static_cast<unsigned long long>(c.cut_periods), locked_before,
+         static_cast<unsigned long long>(last_chain_words));
+  r.check(c.flushes >= 6 && locked_before == 5 && locked_after,
+          "model saw %llu flushes, was locked before %d of the 5 restarts and %s at the end",
+          static_cast<unsigned long long>(c.flushes), locked_before, locked_after ? "locked" : "not locked");
+  r.check(last_chain_words > 20 * dsn::kPayloadWords, "only %llu client words of the last chain",
+          static_cast<unsigned long long>(last_chain_words));
+  r.note("model: %llu client words, %llu unflagged with errors", static_cast<unsigned long long>(model_words.tally.words),
+         static_cast<unsigned long long>(model_words.tally.unflagged_wrong));
+  r.check(tally.unflagged_wrong <= model_words.tally.unflagged_wrong, "%llu unflagged wrong words (%llu bits), model %llu",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits),
+          static_cast<unsigned long long>(model_words.tally.unflagged_wrong));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+void test_far_end_restarts_ber0(Result& r, const RunOptions& o) { far_end_restarts(r, o, 0.0); }
+void test_far_end_restarts_1p5e3(Result& r, const RunOptions& o) { far_end_restarts(r, o, 1.5e-3); }
+
+// ---------------------------------------------------------------------------
+// FRAME_CORR and signal degrade at a steady BER
+
+// FRAME_CORR and STATUS.SD read once a frame time and compared with the model in the
+// cycle of each read's setup phase
+struct FrameCorrReads {
+  std::vector<uint32_t> values;
+  std::vector<uint32_t> expected;
+  std::vector<bool> degrade;
+  uint64_t outside = 0;
+  int reports = 0;
+};
+
+// Reads in the middle of the frame time that starts with receive frame `frame`, clear
+// of the cycles in which a period update shows (s + T_SCHED + 16)
+void read_frame_corr(Result& r, Bench& b, uint64_t frame, FrameCorrReads& reads) {
+  const uint64_t bit = frame * dsn::kFrameBits;
+  b.run_until([&] { return b.line.has_arrived(bit); }, 4 * kFrame, "frame start");
+  uint64_t when = b.line.arrival_of_bit(bit) + kFrame / 2;
+  const uint64_t shows_after = static_cast<uint64_t>(b.model->config().t_sched) + 16;
+  for (int64_t block = next_block(b) - 3; block < next_block(b); ++block) {
+    if (block < 0) continue;
+    const uint64_t update = b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + shows_after;
+    if (update + 4 >= when && update <= when + 8) when = update + 8;
+  }
+  b.run(when - std::min(when, b.cycle()));
+  const uint64_t cycle = b.cycle();
+  const uint32_t expected = b.model->frame_corr(cycle);
+  const uint32_t value = b.read(DSN_REG_FRAME_CORR);
+  const bool expected_sd = b.model->signal_degrade(b.cycle());
+  const bool sd = (b.read(DSN_REG_STATUS) & DSN_STATUS_SD_MASK) != 0;
+  reads.values.push_back(value);
+  reads.expected.push_back(expected);
+  reads.degrade.push_back(sd);
+  if (value == expected && sd == expected_sd) return;
+  ++reads.outside;
+  if (reads.reports++ < 6)
+    r.fail("receive frame %llu, cycle %llu: FRAME_CORR reads %u and STATUS.SD %d, model %u and %d",
+           static_cast<unsigned long long>(frame), static_cast<unsigned long long>(cycle), value, sd, expected,
+           expected_sd);
+}
+
+std::string list_values(const std::vector<uint32_t>& values, size_t from, size_t to) {
+  std::string text;
+  for (size_t i = from; i < std::min(to, values.size()); ++i) text += " " + std::to_string(values[i]);
+  return text;
+}
+
+// At BER 1.5e-3 a block holds about 390 errors, so FRAME_CORR reads about 195 once the
+// decoding has caught up, and stays near it from one frame time to the next. With
+// SD_THRESHOLD 40 and SD_FRAMES at its reset value 8, signal degrade rises at the
+// eighth degraded frame start, and clears at the eighth good one after the errors stop.
+void test_frame_corr_steady(Result& r, const RunOptions& o) {
+  constexpr uint32_t kThreshold = 40;
+  constexpr uint64_t kNoisyFrames = 60;
+  constexpr uint64_t kCleanFrames = 30;
+  constexpr uint64_t kCaughtUp = 24;  // frames after the lock, from the model's acquisition transient
+  const double ber = 1.5e-3;
+  Bench b(r, o, (kNoisyFrames + kCleanFrames + 40) * kFrame * 2);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_SD_THRESHOLD, kThreshold);
+  b.read_build();
+  b.set_rx_force(kForceStaircase);
+  const uint32_t sd_frames = b.read(DSN_REG_SD_FRAMES);
+  r.check(sd_frames == 8, "SD_FRAMES reads %u, reset value 8", sd_frames);
+  dsn::RxConfig config = b.rx_config();
+  config.sd_threshold = kThreshold;
+  config.sd_frames = static_cast<int>(sd_frames);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(ber));
+
+  FrameCorrReads reads;
+  uint64_t frame = 1;
+  for (; frame <= kNoisyFrames; ++frame) read_frame_corr(r, b, frame, reads);
+  b.line.set_ber(0);
+  const uint64_t clean_from = b.line.words_out() / kFrame + 1;
+  for (; frame <= kNoisyFrames + kCleanFrames; ++frame) read_frame_corr(r, b, frame, reads);
+  const uint32_t irq = b.read(DSN_REG_IRQ_STATUS);
+  finish_loop(r, b, false);
+
+  r.note("FRAME_CORR by frame time:%s", list_values(reads.values, 0, reads.values.size()).c_str());
+  r.note("model:%s", list_values(reads.expected, 0, reads.expected.size()).c_str());
+  std::string degrade;
+  for (bool d : reads.degrade) degrade += d ? '1' : '0';
+  r.note("STATUS.SD by frame time: %s; errors stop from receive frame %llu", degrade.c_str(),
+         static_cast<unsigned long long>(clean_from));
+  r.note("%llu of %zu reads differ from the model", static_cast<unsigned long long>(reads.outside),
+         reads.values.size());
+
+  // Steady within half of the expected value once the decoding has caught up
+  const double expected = ber * dsn::kBlockSize * dsn::kBlockSize / 2;
+  uint64_t unsteady = 0;
+  for (uint64_t i = kCaughtUp; i + 1 < kNoisyFrames; ++i)
+    unsteady += reads.values[i] < 0.5 * expected || reads.values[i] > 1.5 * expected;
+  r.check(unsteady == 0, "%llu reads of FRAME_CORR from frame time %llu to %llu lie outside %.0f to %.0f:%s",
+          static_cast<unsigned long long>(unsteady), static_cast<unsigned long long>(kCaughtUp + 1),
+          static_cast<unsigned long long>(kNoisyFrames - 1), 0.5 * expected, 1.5 * expected,
+          list_values(reads.values, kCaughtUp, kNoisyFrames - 1).c_str());
+  r.check(reads.degrade[kNoisyFrames - 1], "STATUS.SD is 0 after %llu frame times at BER %g",
+          static_cast<unsigned long long>(kNoisyFrames), ber);
+  r.check(irq & DSN_IRQ_SD_MASK, "IRQ_STATUS 0x%03x without the signal-degrade bit", irq);
+  r.check(!reads.degrade.back() && reads.values.back() == 0,
+          "STATUS.SD %d and FRAME_CORR %u %llu frame times after the errors stopped", static_cast<int>(reads.degrade.back()),
+          reads.values.back(), static_cast<unsigned long long>(kCleanFrames));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1323,6 +1811,13 @@ const std::vector<TestCase>& rx_test_cases() {
       {"lof_half_decoded_window_seed41", test_lof_half_decoded_window_seed41, Set::kLong},
       {"rs_flush_last_row", test_rs_flush_last_row, Set::kCiFull},
       {"dec_cfg_write_offsets", test_dec_cfg_write_offsets, Set::kCi},
+      {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
+      {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
+      {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
+      {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
+      {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
+      {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
+      {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
   };
   return cases;
 }

@@ -1,4 +1,5 @@
 // Self-tests of the reference model
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <cstdlib>
@@ -556,12 +557,19 @@ void test_window_vetoes() {
   struct Case {
     int passes;
     int veto;
+    bool fewer;
     bool fixed;
   };
-  for (const Case& cs : {Case{1, 1, false}, Case{1, 0, true}, Case{2, 1, true}, Case{2, 2, false}}) {
+  // VETO_PASSES acts as at most P - 1, so the last pass of the period fixes it. A
+  // period that runs one pass fewer keeps that cap, so with P = 3 and two veto
+  // passes it vetoes both of its passes and leaves the codeword.
+  for (const Case& cs : {Case{1, 1, false, true}, Case{1, 0, false, true}, Case{2, 1, false, true},
+                         Case{2, 2, false, true}, Case{3, 8, false, true}, Case{3, 1, true, true},
+                         Case{3, 2, true, false}, Case{1, 1, true, true}}) {
     WindowConfig wc;
     wc.passes = cs.passes;
     wc.veto_passes = cs.veto;
+    wc.one_pass_fewer = cs.fewer;
     wc.lanes = 4;
     StaircaseWindow win(code, wc);
     for (int k = 0; k < 4; ++k) {
@@ -575,10 +583,13 @@ void test_window_vetoes() {
     const bool fixed = win.bits(1) == clean[1];
     std::string why;
     const bool inv = win.check_invariant(&why);
-    check(zero_before && fixed == cs.fixed && inv &&
-              st.veto_crossing == (cs.fixed && cs.veto == 0 ? 0 : static_cast<int>(column_word.size()) * std::min(cs.veto, cs.passes)),
-          "crossing veto, P = " + std::to_string(cs.passes) + ", veto passes " + std::to_string(cs.veto) +
-              ": fixed " + std::to_string(fixed) + ", crossing vetoes " + std::to_string(st.veto_crossing));
+    const int run = cs.fewer ? std::max(1, cs.passes - 1) : cs.passes;
+    const int vetoed = std::min({cs.veto, cs.passes - 1, run});
+    check(zero_before && fixed == cs.fixed && inv && st.passes_run <= run &&
+              st.veto_crossing == static_cast<int>(column_word.size()) * vetoed,
+          "crossing veto, P = " + std::to_string(cs.passes) + (cs.fewer ? " less one" : "") + ", veto passes " +
+              std::to_string(cs.veto) + ": fixed " + std::to_string(fixed) + ", crossing vetoes " +
+              std::to_string(st.veto_crossing));
   }
 
   // A flip into the frozen B_0 is vetoed whole
@@ -962,6 +973,44 @@ void test_link_errors() {
   const Delivery s = compare(stall);
   check(s.bit_errors == 16 && s.unflagged_errors == 0 && s.flagged > 0 && stall.rx.counters().uncorrectable_rows == 8,
         "stall pattern flagged: " + describe(s) + ", rows " + std::to_string(stall.rx.counters().uncorrectable_rows));
+}
+
+// At a steady BER, FRAME_CORR reads about half the errors of a block in every frame
+// time once the decoding has caught up, signal degrade rises, and both fall back
+// after the errors stop
+void test_link_frame_corr() {
+  RxConfig rc = staircase_config();
+  rc.sd_threshold = 40;
+  rc.sd_frames = 8;
+  Link link(rc, "frame corr");
+  link.ber = 1.5e-3;
+  bool sampling = false;
+  uint32_t low = UINT32_MAX;
+  uint32_t high = 0;
+  bool degraded = false;
+  link.valid = [&](uint64_t cycle) {
+    if (sampling) {
+      const uint32_t value = link.rx.frame_corr(cycle);
+      low = std::min(low, value);
+      high = std::max(high, value);
+      degraded |= link.rx.signal_degrade(cycle);
+    }
+    return true;
+  };
+  for (int f = 0; f < 50; ++f) {
+    sampling = f >= 24;
+    link.send(kPayloadWords, Mode::kStaircase);
+  }
+  sampling = false;
+  link.ber = 0;
+  for (int f = 0; f < 20; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const RxStatus st = link.rx.status();
+  const double expected = 1.5e-3 * kBlockSize * kBlockSize / 2;
+  check(low >= 0.5 * expected && high <= 1.5 * expected && degraded && st.frame_corr == 0 && !st.signal_degrade,
+        "FRAME_CORR at BER 1.5e-3 reads " + std::to_string(low) + " to " + std::to_string(high) +
+            ", signal degrade " + std::to_string(degraded) + ", after the errors " + std::to_string(st.frame_corr) +
+            " and " + std::to_string(st.signal_degrade));
 }
 
 void test_link_realign() {
@@ -1837,6 +1886,7 @@ int main() {
   test_link_clean();
   test_link_gapped();
   test_link_errors();
+  test_link_frame_corr();
   test_link_realign();
   test_link_first_block();
   test_link_lof_half_decoded();

@@ -589,7 +589,7 @@ void CoreBench::execute_period(Period& p) {
   if (!newest_live && it != blocks_.end() && it->second.started && !it->second.flushed) ++result_.late_newest;
   dsn::WindowConfig wc = window_->config();
   wc.passes = std::max(1, passes_for(k));
-  wc.newest_after_late = newest_live && it->second.complete_cycle > p.start + kCLate;
+  wc.one_pass_fewer = newest_live && it->second.complete_cycle > p.start + kCLate;
   window_->set_config(wc);
   const dsn::PeriodStats st = window_->run_period(k, newest_live);
   result_.totals.groups_issued += st.groups_issued;
