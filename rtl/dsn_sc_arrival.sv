@@ -410,10 +410,10 @@ module dsn_sc_arrival
     end
   end
 
-  // One completion per block start. A tag comes back in normal order, after a flush and
-  // after a far-end restart, but always with a new row 0 of its own. Starts are taken at
-  // the segment stage, a cycle ahead of the completions, so a start in a completion cycle
-  // belongs to a later block.
+  // One completion per block start. A tag may complete again after a flush or a far-end
+  // restart, but only after a new row 0 of its own. Starts are taken at the segment stage,
+  // a cycle ahead of the completions, so a start in a completion cycle belongs to a later
+  // block.
   localparam int unsigned TAGS = 1 << BLOCK_TAG_W;
 
   logic [TAGS-1:0] tag_start;
