@@ -82,21 +82,27 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 - Receive aligner: FAS search at all 512 bit offsets, error-tolerant in-frame
   check, OOF, LOF, multiframe lock with loss on MFAS mismatches, descrambler,
   receive mode vote. Nothing is decoded until the receive mode is known after
-  a flush or a receive reset.
+  a flush or a receive reset. A position whose frames do not decode (four
+  failed staircase blocks or RS frames in a row) is left, and the search goes
+  on past it, so an image of the FAS in the payload cannot hold the aligner.
+  In four-lane mode the lane aligners leave their marks instead.
 - Window memory of 2,560 words in 20 `fakeram7_256x256` macros with timed
   departure at arrival + L, early departure, and write-combining flip queues
   that keep staircase flips apart from RS corrections.
 - Staircase decode core: syndrome store of five sets with clock-gated sets
   and queues, window scheduler with the pass order d = 2, 0, 3, 1, every veto
-  of the specification, group skip, early stop, G_MAX budget, overrun cut-off,
+  of the specification with the last pass of a period free of the veto,
+  group skip, early stop, G_MAX budget, one pass fewer when the newest block
+  is late, overrun cut-off,
   a registered crossing-update router, and 16 pipelined closed-form t = 3
   decoders behind clock gates.
 - RS decoder (build option) with parallel syndromes, Berlekamp-Massey, Chien
   and Forney, corrections written as flips.
 - Deframer with fill removal and the uncorrectable, unprotected, RS and
   frame-start flags.
-- APB4 registers, interrupts, counters, per-frame corrected-bit count and
-  signal degrade. Error inserter (build option) and line loopback.
+- APB4 registers, interrupts, counters, a corrected-bit count per frame time
+  (in staircase mode half of each decode period's corrections) and signal
+  degrade. Error inserter (build option) and line loopback.
 
 ## Measured results
 
@@ -142,6 +148,5 @@ runner fails on any other failure and on a listed test that passes.
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` (long set) fails on the lite build: all 11,361 client words match the model and no payload error falls between the warm-up and the last five blocks, but the run ends with LOF still set, no multiframe lock and overruns counted (`dv/tb/known_issues.txt`). Its cause is not known yet, and the full build was not run. |
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
-| Receive aligner LOF clear | Found by reading: the one-lane receive aligner clears LOF one frame earlier than the specification's wording of the hysteresis. No test reads LOF in that frame, and it predates four-lane mode. The lane aligners follow the specification. |
 | Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
