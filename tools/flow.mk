@@ -201,9 +201,9 @@ pnr-checks:
 # Every unit, smallest first, each to a finished layout, its checks and its
 # equivalence proof. A unit that fails is recorded and the next one started;
 # the summary at the end fails on any of them.
-PNR_UNITS ?= dsn_regs dsn_err_inserter dsn_bch_decoder dsn_rx_aligner dsn_rx_deframer \
-             dsn_syndrome_store_formal dsn_window_scheduler_formal dsn_tx_rs_stage dsn_rx_deskew \
-             dsn_tx_framer dsn_sc_encoder dsn_rx_rs_stage dsn_sc_arrival dsn_window_memory
+PNR_UNITS ?= dsn_regs dsn_err_inserter dsn_bch_decoder dsn_rx_aligner dsn_syndrome_store_formal \
+             dsn_rx_deframer dsn_window_scheduler_formal dsn_tx_rs_stage dsn_tx_framer dsn_rx_deskew \
+             dsn_sc_encoder dsn_rx_rs_stage dsn_sc_arrival dsn_window_memory
 
 .PHONY: pnr-units pnr-summary
 
