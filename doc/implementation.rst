@@ -247,9 +247,10 @@ names and the types of that size (``rtl/dsn_formal_pkg.sv``, which the
 formal wrappers of ``dv/formal`` share). It adds no
 logic. Because the port names are kept, the constraints of
 ``syn/constraints.sdc`` apply to the wrappers as they stand. The layouts of
-the two wrappers in the results below were made under the border budgets
-of the full-size units, which are now retired, and on the RTL before the
-borders were registered. Synthesis and the reference of
+the two wrappers under Reset timing in layout are of the RTL with registered
+borders, under the common budgets and with the reset timed. The older ones in
+the first results table were made under the full-size border budgets, now
+retired. Synthesis and the reference of
 ``make equiv`` read the wrappers from ``syn/formal/dsn_units_formal.f``, and
 ``make synth`` still builds both units at the full size.
 
@@ -295,8 +296,8 @@ which is its input budget and does not shrink with the store. The component
 decoder at the formal size takes the t = 2 locator, which is not the one of
 the product.
 
-On this tree both wrappers synthesize at the formal size under the present
-constraints:
+Under the present constraints the wrappers synthesize at the formal size
+as follows:
 
 .. list-table::
    :header-rows: 1
@@ -308,21 +309,26 @@ constraints:
      - Worst setup slack (ps)
      - Worst path
    * - ``dsn_syndrome_store_formal``
-     - 31,295
-     - 5,116
+     - 27,795
+     - 3,996
      - 1,109
-     - +472
-     - ``read_entry_i`` through the read multiplexer to ``read_state_o``
+     - -54 (total -933)
+     - ``arriving_slot_i`` into a lane's near queue (``u_near_queue.array_q``)
    * - ``dsn_window_scheduler_formal``
-     - 34,865
-     - 8,515
+     - 34,994
+     - 8,543
      - 1,398
-     - +242
-     - ``word_i`` into the row flags (``u_flags.rows_q``)
+     - +344
+     - ``resp_i`` into the router's buffer (``u_route.buffer_q``)
 
-These are ``make synth-unit-dsn_syndrome_store_formal`` and
-``make synth-unit-dsn_window_scheduler_formal``, 14 s and 17 s each at two
-threads. The store's ``upd_i`` now meets with +569 ps. The paths that miss
+These are ``make synth-unit-dsn_syndrome_store_formal`` on commit 1cd9c00
+and ``make synth-unit-dsn_window_scheduler_formal`` on commit 0a4cae6, each
+run by ``make pnr`` at two threads (6 s of processor time each). The
+store's earlier run, on older RTL and under the border budgets that are now
+retired, had its worst path on the read path at +472 ps. With the common
+budget on ``arriving_slot_i`` it now misses alone by 54 ps into the lane
+queues, and ``upd_i`` meets with +13 ps. Its layout estimate meets with
++87 ps and its layout with +350 ps. The paths that miss
 at the full size run through nets of hundreds of loads and 510-row compares,
 which are short at the formal size, so a clean layout at this size shows
 that the units' structure routes and closes at both corners, not that the
@@ -1033,17 +1039,22 @@ in 868 s of stage time with a peak of 1.4 GB, on the shared machine at a
 load of about 25. Its synthesis gives 74,605 cells, 15,853 registers and a
 worst slack of +553 ps (``make synth-unit-dsn_rx_deskew``), and its routed
 netlist is proved equal to the RTL by ``make equiv PNR_UNIT=dsn_rx_deskew``.
+That layout was made with ``make pnr-only`` on a netlist of its RTL before
+two later changes (the lane aligner's loss-of-frame clear and the clock
+gate held open in reset). The unit was laid out again on the present RTL
+(see Reset timing in layout).
 
 Cells after layout count standard cells with tap cells and without fill.
 Every layout in the table above was made while ``rst_n`` was a false path in
-every unit, so none of them times recovery or removal. The units laid out
-again with the reset timed are given under Reset timing in layout.
+every unit, so none of them times recovery or removal. Every unit of the
+table has since been laid out again with the reset timed, and those layouts,
+under Reset timing in layout, replace these figures.
 The arrival unit has 17,595 port bits, and at the usual 40% utilization its
 die edge has room for only 13,128 pins, so ``syn/config.mk`` places it at 20%.
 The scheduler has 26,922 port bits and is placed at 15%.
 
-The store and the scheduler were laid out at the formal size (see Reduced
-sizes) with
+The first layouts of the store and the scheduler at the formal size (see
+Reduced sizes) were made with
 ``make pnr-units PNR_UNITS="dsn_syndrome_store_formal dsn_window_scheduler_formal" PNR_CORES=2 SYN_THREADS=2``,
 which took 568 s for both: 3:25 for the store's synthesis and layout and
 37 s for its proof, 4:43 and 42 s for the scheduler. Both take the usual
@@ -1056,10 +1067,10 @@ proofs. The scheduler's worst setup
 path at the slow corner is ``upd_o``, which must leave by 465 ps for the
 store's ``upd_i`` budget and leaves at 322 ps. The store's is the path from
 ``read_entry_i`` through the read multiplexer to ``read_state_o``, which has
-no register and takes both port budgets. These layouts hold the full-size
-border budgets, but the full-size units' long paths are much shorter at
-this size, so they do not show that the full-size units route or meet
-timing.
+no register and takes both port budgets. These layouts held the full-size
+border budgets. The full-size units' long paths are much shorter at this
+size, so neither these nor the later layouts show that the full-size units
+route or meet timing.
 
 The window memory has 31 macros (20 ``fakeram7_256x256`` and 11
 ``fakeram7_256x32``), each with every pin on one edge, 525 of them on a wide
@@ -1087,16 +1098,19 @@ buffers to these two units, most of them for hold.
 Reset timing in layout
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With ``rst_n`` timed as a data input, every unit whose RTL is not changing
-in this round was laid out again alone at its usual size, with
+With ``rst_n`` timed as a data input, every unit of ``PNR_UNITS`` was laid
+out again alone at its usual size, with
 ``make pnr PNR_UNIT=NAME PNR_CORES=2 SYN_THREADS=2``, and its routed netlist
 was proved equal to its RTL with ``make equiv PNR_UNIT=NAME``. Each layout
-synthesizes its unit again first (``make synth-unit-NAME``). Two runs went at
-once, with two threads each, on a machine shared with other work. The
+synthesizes its unit again first (``make synth-unit-NAME``). At most two
+runs went at once, with two threads each, on a machine shared with other
+work. The RTL of the units in the first table below has not changed since
+their runs, and the other seven were laid out after later changes to their
+RTL (second table). The
 figures of every column but the last two come from the check log of
-``make pnr`` (``layout_checks.log``), and ``make pnr-summary`` over the
-nine units of this section passes on every line. Every net is routed and the router left no DRC violation in any
-of them.
+``make pnr`` (``layout_checks.log``), and ``make pnr-summary`` over all
+fourteen units passes on every line. Every net is routed and the router left
+no DRC violation in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -1188,8 +1202,8 @@ The register file and the receive aligner were laid out once more as trials
 of the reset timing, with
 ``make pnr-units PNR_UNITS="dsn_regs dsn_rx_aligner" PNR_CORES=2 SYN_THREADS=2``,
 which ran both layouts and both proofs in 2 min 14 s at a load of 5 to 7,
-with a peak of 1.5 GB. Their RTL will change, so these figures are trials
-only and do not stand for the release.
+with a peak of 1.5 GB. Their RTL changed after that, so these figures are
+trials only, and the second table below replaces them.
 
 .. list-table::
    :header-rows: 1
@@ -1218,6 +1232,162 @@ only and do not stand for the release.
      - +93 / +47
      - 716
      - proved
+
+The seven units whose RTL changed after those runs, or whose layout
+predated the timed reset, were then laid out in the same way: the
+register file with the monitor, the receive aligner, the deskew unit, the
+receive RS stage, the arrival unit, and the store and the scheduler at the
+formal size. The scheduler's wrapper was laid out on commit 0a4cae6, after
+the change that caps the vetoed passes of a shortened period, and the other
+six on commit 1cd9c00. Between the two commits only ``dsn_sched_issue.sv``
+changed in ``rtl/``, and no other unit of the seven holds it, so the proofs
+that read the RTL of the later commit compare the same RTL. The deskew unit, which
+was laid out before with ``make pnr-only`` on an older netlist, was
+synthesized again by ``make pnr`` like the others. The proofs ran one at a
+time beside the layouts with one thread
+(``make equiv PNR_UNIT=NAME SYN_THREADS=1``). Every unit met every check at
+its first run, so none needed a setting of its own, and ``syn/config.mk``
+is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - Reset pins timed
+     - ``make pnr``: wall time, peak, load at start / end
+     - ``make equiv``: result, wall time, peak
+   * - ``dsn_regs``
+     - 3,681
+     - +697 / +846
+     - +8 / +7
+     - +1,903 / +1,968
+     - +51 / +28
+     - 648
+     - 0:40, 0.40 GB, 6.7 / 6.8
+     - proved, 2 s, 0.13 GB
+   * - ``dsn_rx_aligner``
+     - 29,487
+     - +747 / +1,743
+     - +11 / +5
+     - +1,598 / +1,833
+     - +91 / +44
+     - 723
+     - 1:02, 0.58 GB, 6.8 / 6.7
+     - proved, 43 s, 1.4 GB
+   * - ``dsn_syndrome_store_formal``
+     - 31,225
+     - +350 / +666
+     - +18 / +12
+     - +1,761 / +1,911
+     - +79 / +48
+     - 404
+     - 1:34, 0.63 GB, 6.8 / 8.1
+     - proved, 11 s, 0.49 GB
+   * - ``dsn_window_scheduler_formal``
+     - 39,967
+     - +682 / +864
+     - +31 / +7
+     - +1,659 / +1,850
+     - +68 / +33
+     - 946
+     - 1:55, 0.74 GB, 7.0 / 13
+     - proved, 20 s, 0.91 GB
+   * - ``dsn_rx_deskew``
+     - 97,767
+     - +568 / +802
+     - +33 / +5
+     - +1,339 / +1,697
+     - +198 / +91
+     - 1,142
+     - 2:43, 1.5 GB, 7.1 / 8.2
+     - proved, 70 s, 1.4 GB
+   * - ``dsn_rx_rs_stage``
+     - 290,962
+     - +1,326 / +1,650
+     - +13 / +7
+     - +1,385 / +1,712
+     - +107 / +56
+     - 675
+     - 8:02, 3.8 GB, 5.5 / 6.8
+     - proved, 3:15, 4.6 GB
+   * - ``dsn_sc_arrival``
+     - 344,278
+     - +776 / +1,328
+     - +6 / +6
+     - +1,304 / +1,688
+     - +43 / +24
+     - 1,313
+     - 8:32, 4.6 GB, 5.5 / 7.1
+     - proved, 4:15, 4.6 GB
+
+The synthesis that each of these layouts starts from gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst setup slack (ps)
+     - Layout estimate (ps)
+   * - ``dsn_regs``
+     - 2,898
+     - 648
+     - +767
+     - +657
+   * - ``dsn_rx_aligner``
+     - 25,059
+     - 6,351
+     - +558
+     - +572
+   * - ``dsn_syndrome_store_formal``
+     - 27,795
+     - 3,996
+     - -54 (total -933)
+     - +87
+   * - ``dsn_window_scheduler_formal``
+     - 34,994
+     - 8,543
+     - +344
+     - +462
+   * - ``dsn_rx_deskew``
+     - 78,991
+     - 16,418
+     - +179
+     - +210
+   * - ``dsn_rx_rs_stage``
+     - 267,290
+     - 28,380
+     - +879
+     - +241
+   * - ``dsn_sc_arrival``
+     - 270,592
+     - 38,021
+     - +592
+     - +296
+
+The store's wrapper misses alone on ``arriving_slot_i`` (see Reduced
+sizes), and the deskew unit's worst path runs from ``enable_i`` into the
+write pointer of a lane FIFO. Both meet in layout. The worst setup paths of
+the layouts at the slow corner are the store's read path to
+``read_state_o``, the scheduler's protection flags
+(``u_period.protected_q``), the deskew unit's ``force_oof_o``, the
+aligner's candidate register, the register file's ``apb_resp_o``, the
+arrival unit's ``col_load_o`` and the RS stage's correction entries. The
+loads are the one-minute load average of ``uptime`` as each run started and
+ended, and the proofs ran at loads of 6.8 to 13.
+
+For ``make pnr-summary`` over all fourteen units, the check logs of the
+seven units of the first table are those of their runs there. Their RTL has
+not changed since. Each of them elaborates on this tree to exactly the same
+text as the elaboration written beside its netlist, and the sums of
+synthesis script, constraints and libraries beside each netlist equal this
+tree's. ``syn/config.mk`` and the layout scripts are unchanged too.
 
 No unit needed a layout setting for its reset. The flow's own repair
 builds each tree from the slew repair after placement (``load_slew``
@@ -1904,10 +2074,10 @@ peak of 3.8 GB, and the window memory 486,062 cells, setup +241 / +548 ps
 and hold +21 / +10 ps, in 40 min 31 s with a peak of 6.5 GB, each with
 every net routed and no router DRC violation. The checker proved both
 routed netlists equal to the rewritten RTL (encoder about 11 minutes,
-window memory about 6 minutes, two threads each). The arrival unit was not
-laid out again. Its routed netlist in the table is of the RTL before the
-rewrite and under the earlier budget of ``col_load_o``, and it was not
-compared with the rewritten RTL.
+window memory about 6 minutes, two threads each). The arrival unit's
+routed netlist in the first results table is of the RTL before the rewrite.
+The unit was later synthesized and laid out again on the present RTL, and
+that routed netlist is proved equal to it (Reset timing in layout).
 
 Units changed for four-lane mode
 --------------------------------
@@ -1974,12 +2144,12 @@ What was not run
 - The synthesis tool times setup and recovery only, not hold, and gives no
   layout estimate for the assembled top.
 - The whole top was not assembled again (``make synth``, ``make
-  synth-lite``) on the RTL with registered borders, and the arrival unit,
-  whose column output now leaves a cycle after the completion, was neither
-  synthesized nor laid out again. The whole-top figures above are of
-  commit 632ea35 and its per-port budgets, and no unit's layout or
-  gate-level run is of the present RTL of the store, the scheduler, the
-  arrival unit or the decode core.
+  synth-lite``) on the RTL with registered borders. The whole-top figures
+  above are of commit 632ea35 and its per-port budgets, and no gate-level
+  run is of the present RTL of the store, the scheduler, the arrival unit
+  or the decode core. Of these, only the arrival unit has a layout of the
+  present RTL at full size, and the store and the scheduler have one at
+  the formal size (Reset timing in layout).
 - The syndrome store and the scheduler were laid out at the formal size
   only (see Reduced sizes). A layout of the scheduler
   at full size, on the netlist that meets alone, was started
@@ -1996,14 +2166,14 @@ What was not run
   cells was not tried in the time and memory we had.
 - ``make pnr-units`` was not run over its whole list on this tree. Only the
   two formal-size units went through it, and later the register file and
-  the aligner as trials of the reset timing. The other figures are those of
-  single runs of ``make pnr``. The window memory alone needs 37 to 45
-  minutes and a peak of 6.5 GB.
-- With the reset timed, only the seven units of Reset timing in layout and
-  the two trials there were laid out again. The layouts of the deskew unit,
-  the receive RS stage, the arrival unit and the two formal-size units in
-  the results table were made while ``rst_n`` was a false path, and their
-  recovery and removal are not known. ``make synth`` was not run with the
+  the aligner as trials of the reset timing. The figures of Reset timing in
+  layout come from single runs of ``make pnr`` and ``make equiv``, at most
+  two layouts at a time, and ``make pnr-summary`` read their check logs. The
+  window memory alone needs 37 to 45 minutes and a peak of 6.5 GB.
+- Every unit of ``PNR_UNITS`` has a layout with the reset timed (Reset
+  timing in layout), but the store and the scheduler only at the formal
+  size, so their recovery and removal at the full size are not known.
+  ``make synth`` was not run with the
   reset nets taken as ideal, so recovery from the reset synchronizers at
   the whole top has not been timed. The assembly script's ideal reset nets
   were tried only on a small assembled netlist, one register driving
@@ -2011,13 +2181,12 @@ What was not run
   that register into the unit's 522 reset pins went from -2,002 ps
   (unbuffered, with a slew of 8 ns) to +2,985 ps, with the net taken as
   ideal across the unit border.
-- The arrival unit carries the far side of the scheduler's ``col_load_i``
-  budget (``col_load_o`` must arrive within 709 ps) but was not laid out
-  again with it. Its synthesis with that budget
-  (``make synth-unit-dsn_sc_arrival``, 272,776 cells) meets it with +176 ps
-  in the reported slack, but the layout estimate misses by 200 ps on
-  ``col_load_o``. Its layout in the table above was made with the common
-  budgets and does not show that it meets the new one.
+- The arrival unit once carried the far side of the scheduler's
+  ``col_load_i`` budget (``col_load_o`` within 709 ps). Its synthesis with
+  that budget (``make synth-unit-dsn_sc_arrival``, 272,776 cells) met it
+  with +176 ps in the reported slack and missed by 200 ps in the layout
+  estimate, and no layout was made under it. That budget is retired with
+  the others, and both layouts of the unit take the common budgets.
 - The window memory's earlier layout, on the RTL before the change to the
   flip combining, reached global routing with setup +83 ps at both corners
   and one hold endpoint 1 ps short at the slow corner. On the present RTL
