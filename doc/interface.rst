@@ -857,10 +857,11 @@ of its flips:
 * has a crossing component in set *k* - 1, *k* - 2 or *k* - 3, or in set *k*
   from pass 2 on, whose state was zero at the start of the pass, and the pass
   is one of the first V passes of the period. V is ``DEC_CFG.VETO_PASSES``,
-  taken at the period start, but at most P - 1, so the last of P passes is
-  never vetoed this way and can undo a miscorrection of set *k* in pass 1. A
-  period that runs P - 1 passes takes V as at most P - 2, so that its last
-  pass is free of the veto too.
+  taken at the period start, but at most 2 and at most P - 1. A period that
+  runs P - 1 passes takes V as at most P - 2. So the last pass of a period is
+  never vetoed this way, nor is pass 3, which the G_MAX count always reaches
+  for sets *d* = 2 and 0 (two passes count at most 256 groups), and either
+  can undo a miscorrection of set *k* in pass 1.
 
 The pass-start states used by the second rule are taken after every flip of
 the previous pass has been applied. Crossings into set *k* + 1, into a set
@@ -1143,9 +1144,9 @@ nothing.
      - DEC_CFG
      - RW
      - 0x24
-     - [3:0] PASSES (1 to 8, 0 acts as 1), [7:4] VETO_PASSES (0 to 8,
-       values above PASSES - 1 act as PASSES - 1). Taken at each period
-       start. Reads back as written.
+     - [3:0] PASSES (1 to 8, 0 acts as 1 and 9 to 15 act as 8), [7:4]
+       VETO_PASSES (0 to 8, acts as at most 2 and at most PASSES - 1, see
+       Vetoes). Taken at each period start. Reads back as written.
    * - 0x018
      - LATENCY
      - RW

@@ -540,16 +540,22 @@ module dsn_sched_issue #(
 
   // Period values. The settings come with the period start, also when a sequence that is
   // still running delays the start of the next one.
+  localparam logic [3:0] PASSES_MAX = 4'd8;
+  localparam logic [3:0] VETO_MAX = 4'd2;
+
   logic [3:0] passes_now;
 
-  assign passes_now = (passes_i == '0) ? 4'd1 : passes_i;
+  assign passes_now = (passes_i == '0) ? 4'd1 : (passes_i > PASSES_MAX) ? PASSES_MAX : passes_i;
 
-  // The last pass is never vetoed, so that it can undo a miscorrection of set k in pass 1.
-  // A period shortened by a late set k keeps that pass free with the smaller veto count.
+  // At most two passes and never the last one are vetoed, so that a miscorrection of set k
+  // in pass 1 can be undone, also when G_MAX ends the period within its third pass. A period
+  // shortened by a late set k keeps its last pass free with the smaller veto count.
+  logic [3:0] veto_capped;
   logic [3:0] veto_now;
   logic [3:0] veto_short_now;
 
-  assign veto_now = (veto_passes_i < passes_now) ? veto_passes_i : passes_now - 4'd1;
+  assign veto_capped = (veto_passes_i > VETO_MAX) ? VETO_MAX : veto_passes_i;
+  assign veto_now = (veto_capped < passes_now) ? veto_capped : passes_now - 4'd1;
   assign veto_short_now = (passes_now < 4'd3 || veto_now + 4'd1 < passes_now) ? veto_now
       : passes_now - 4'd2;
 
