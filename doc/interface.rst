@@ -939,7 +939,10 @@ RS decoding
 In RS mode each frame row is decoded when its last word has arrived and its
 corrections are written to the window memory before any of its words departs.
 A frame row is decoded only if all its words arrived in multiframe lock while
-the receive mode was RS.
+the receive mode was RS. A build without the RS codec still takes the receive
+mode RS by vote or by ``RX_MODE.FORCE`` = 3, but decodes no row, so every
+client word of such a frame is flagged unprotected, and its frames give the
+aligner no decode result.
 
 Receive client words
 ~~~~~~~~~~~~~~~~~~~~
