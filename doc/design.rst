@@ -409,8 +409,7 @@ oldest. We keep ``d = 2, 0, 3, 1`` because it never decodes neighbouring
 sets back to back and, in a block's last period, runs its row set after its
 column set. We compared it with ``d = 0, 2, 1, 3``, which starts with the
 newest set and also ends with the row set, on the model at the register
-defaults (P = 4, ``VETO_PASSES`` = 2) and with G_MAX at 384, its value at
-the time. The figures are post-FEC payload bit
+defaults (P = 4, ``VETO_PASSES`` = 2) and with G_MAX = 384. The figures are post-FEC payload bit
 errors per seed (``ber-a``, ``ber-b``, ``ber-c``) after the first 40
 delivered frames, from ``make model-ber`` with ``MODEL_BER_ARGS`` set to the
 BER, the bit count and ``--order``.
@@ -687,11 +686,10 @@ groups such a period ends some 60 cycles before T_ISSUE. These cycle counts
 were read from a simulation with a temporary trace of the sequencer, which
 is not part of the testbench.
 
-Two cases did not fit with the earlier constants. After a lock, the first
-periods with four live sets have a nonzero state in nearly every group. With
-G_MAX = 384 one of them issued 323 groups, lost 107 cycles and ran past
-T_ISSUE. With G_MAX = 320 the longest of them in ``overrun_lock_4.5e-3``
-ended at *s* + 395. The newest block also completes after *s* in 124 of the 128
+Two cases set the constants. After a lock, the first periods with four live
+sets have a nonzero state in nearly every group, so they count G_MAX groups
+and lose the most cycles to waits. With G_MAX = 320 the longest of them in
+``overrun_lock_4.5e-3`` ended at *s* + 395. The newest block also completes after *s* in 124 of the 128
 periods of a multiframe, because the parity of its last row comes at the end
 of a frame row in which the next block has already started. At one word a
 cycle this is at most 58 cycles after *s*, and the sequencer decodes set
@@ -719,15 +717,14 @@ cycle unless it says otherwise.
      - 2, 0, 0, 54
    * - G_MAX 288
      - 2, 2, 0, 1,101 (63 rows unflagged)
-   * - Two words in three, *L* = 3,561, G_MAX 384, C_WAIT 128
-     - not run, not run, 0, not run
    * - Two words in three, G_MAX 320, C_WAIT 96, one pass fewer after 64
      - not run, not run, 0, not run
    * - Two words in three, G_MAX 320, C_WAIT 64
      - not run, not run, 7,994 (23 rows unflagged), not run
 
 G_MAX = 320 is the smallest multiple of a set that left no error, so the
-margin below it is small. The runs at two words in three used a variant of
+margin below it is small. These runs were made before ``VETO_PASSES`` was
+capped at 2, which now makes 3 act as 2. The runs at two words in three used a variant of
 the model's operating-point program with a gapped line and are not a make
 target.
 
