@@ -182,9 +182,10 @@ def prove(row, timeout):
     copy_tree(copy)
     if not shutil.which("eqy") or not (copy / proof).exists() or isinstance(apply(copy, row), str):
         return False, "proof not run: no eqy, no proof file or no line"
-    # ABC's PDR stops now and then on an internal assertion. A proof whose engine ended
-    # in an error, with no partition disproved, is run once more; two errors fail it.
-    for _ in range(2):
+    # ABC's PDR stops now and then on an internal assertion, on a different partition each
+    # time. A proof whose engine ended in an error, with no partition disproved, is run
+    # again, up to four times in all; four errors fail it.
+    for _ in range(4):
         code = run(["eqy", "-f", "-j", "1", str(proof), "-d", "build/eqy"], copy, log, timeout)
         text = log.read_text().split("$ eqy")[-1]
         passed = code == 0 and "DONE (PASS, rc=0)" in text
