@@ -1220,9 +1220,10 @@ void test_rs_flush_last_row(Result& r, const RunOptions& o) {
 // DEC_CFG is taken at each period start s, the arrival of the word that holds bit 0 of
 // row 0 of a new block. A write whose access phase is in cycle s leaves the old value for
 // that period. Each of 18 periods in a row gets a write with its access phase at s - 3 to
-// s + 14, alternately 0x01 and 0x21 (one pass, with and without the crossing veto). The
-// model takes each write after its access cycle, so a word that arrives in that cycle
-// still sees the old value. Counters are read at s + T_SCHED + 16 where no write of the
+// s + 14, alternately 0x02 and 0x01 (two passes and one, no veto). VETO_PASSES is kept
+// at 0 because it acts as at most PASSES - 1, so with one pass a change of it would not
+// show. The model takes each write after its access cycle, so a word that arrives in that
+// cycle still sees the old value. Counters are read at s + T_SCHED + 16 where no write of the
 // next period needs the bus then.
 void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
   constexpr int kFirstOffset = -3;
@@ -1236,7 +1237,7 @@ void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
 
   const int64_t first_block =
       static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize)) + 2;
-  uint32_t value = 0x21;
+  uint32_t value = 0x02;
   uint64_t previous_start = 0;
   uint64_t compared = 0;
   int counter_reports = 0;
@@ -1283,7 +1284,7 @@ void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
     b.write(DSN_REG_DEC_CFG, value);
     b.model->write_passes(static_cast<int>(value & 0xF));
     b.model->write_veto_passes(static_cast<int>(value >> 4));
-    value ^= 0x20;
+    value ^= 0x03;
     if (read_counters && !read_first) read_previous();
 
     b.run_until([&] { return b.line.words_out() > word; }, 64, "period start word");
