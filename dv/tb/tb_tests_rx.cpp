@@ -1788,6 +1788,136 @@ void test_frame_corr_steady(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// FRAME_CORR and STATUS.SD read in the cycles around their changes. A period's
+// staircase part shows from s + T_SCHED + 16, and a frame start's judgement from a + 9.
+// With SD_FRAMES 1 and SD_THRESHOLD near the steady value, signal degrade follows the
+// staircase part from one frame start to the next, so many of the reads around a + 9
+// see it change. Back-to-back reads take every second cycle, so the first read of a
+// window alternates between an even and an odd offset.
+void test_frame_corr_cycle(Result& r, const RunOptions& o) {
+  constexpr uint32_t kThreshold = 130;  // about half the errors of a block at BER 1e-3
+  constexpr uint64_t kCaughtUp = 24;
+  constexpr int kPeriods = 16;
+  constexpr int kReads = 5;
+  const double ber = 1e-3;
+  Bench b(r, o, (kCaughtUp + 2 * kPeriods + 40) * kFrame * 2);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_SD_THRESHOLD, kThreshold);
+  b.write(DSN_REG_SD_FRAMES, 1);
+  b.read_build();
+  b.set_rx_force(kForceStaircase);
+  dsn::RxConfig config = b.rx_config();
+  config.sd_threshold = kThreshold;
+  config.sd_frames = 1;
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(ber));
+  run_frames(b, kCaughtUp);
+
+  const uint64_t shows_after = static_cast<uint64_t>(b.model->config().t_sched) + 16;
+  int64_t block = next_block(b);
+  uint64_t frame = b.line.words_out() / kFrame + 1;
+  uint64_t period_start = 0;
+  uint64_t frame_start = 0;
+  bool have_period = false;
+  bool have_frame = false;
+  int periods = 0;
+  int frames = 0;
+  int skipped = 0;
+  int period_parity = 0;
+  int frame_parity = 0;
+  uint64_t reads = 0;
+  uint64_t differ = 0;
+  uint64_t corr_changes = 0;
+  uint64_t sd_changes = 0;
+
+  auto read_window = [&](uint64_t first, uint32_t address, uint64_t mark) {
+    uint32_t previous = 0;
+    for (int i = 0; i < kReads; ++i) {
+      b.run(first + 2 * i - std::min(first + 2 * i, b.cycle()));
+      const uint64_t cycle = b.cycle();
+      uint32_t value = b.read(address);
+      uint32_t expected = 0;
+      if (address == DSN_REG_FRAME_CORR) {
+        expected = b.model->frame_corr(cycle);
+      } else {
+        value = (value & DSN_STATUS_SD_MASK) != 0;
+        expected = b.model->signal_degrade(cycle);
+      }
+      ++reads;
+      if (i > 0 && value != previous) ++(address == DSN_REG_FRAME_CORR ? corr_changes : sd_changes);
+      previous = value;
+      if (value == expected) continue;
+      if (differ++ < 16)
+        r.fail("%s reads %u in cycle %llu (%+lld from its change cycle), model %u",
+               address == DSN_REG_FRAME_CORR ? "FRAME_CORR" : "STATUS.SD", value,
+               static_cast<unsigned long long>(cycle), static_cast<long long>(cycle - mark), expected);
+    }
+  };
+
+  while (periods < kPeriods) {
+    b.run(1);
+    if (!have_period && b.line.has_arrived(stream_bit(b, block, 0, 0))) {
+      period_start = b.line.arrival_of_bit(stream_bit(b, block, 0, 0));
+      have_period = true;
+    }
+    if (!have_frame && b.line.has_arrived(frame * dsn::kFrameBits)) {
+      frame_start = b.line.arrival_of_bit(frame * dsn::kFrameBits);
+      have_frame = true;
+    }
+
+    // Staircase part around s + T_SCHED + 16
+    if (have_period) {
+      const uint64_t mark = period_start + shows_after;
+      const uint64_t first = mark - 4 + period_parity;
+      if (b.cycle() > first) {
+        ++skipped;
+      } else if (b.cycle() == first) {
+        read_window(first, DSN_REG_FRAME_CORR, mark);
+        period_parity ^= 1;
+        ++periods;
+      }
+      if (b.cycle() >= first) {
+        ++block;
+        have_period = false;
+      }
+    }
+
+    // Signal degrade around a + 9
+    if (have_frame) {
+      const uint64_t mark = frame_start + 9;
+      const uint64_t first = mark - 4 + frame_parity;
+      if (b.cycle() > first) {
+        ++skipped;
+      } else if (b.cycle() == first) {
+        read_window(first, DSN_REG_STATUS, mark);
+        frame_parity ^= 1;
+        ++frames;
+      }
+      if (b.cycle() >= first) {
+        ++frame;
+        have_frame = false;
+      }
+    }
+  }
+  finish_loop(r, b, false);
+
+  r.note("%d periods and %d frame starts read around their change cycles, %d windows skipped where they met; "
+         "%llu reads, %llu differ from the model; FRAME_CORR changed within %llu windows and STATUS.SD within %llu",
+         periods, frames, skipped, static_cast<unsigned long long>(reads), static_cast<unsigned long long>(differ),
+         static_cast<unsigned long long>(corr_changes), static_cast<unsigned long long>(sd_changes));
+  r.check(frames >= kPeriods, "only %d frame starts read", frames);
+  // A window in which nothing changes tests no cycle, so most must see a change
+  r.check(corr_changes >= kPeriods / 2, "FRAME_CORR changed within only %llu of %d windows",
+          static_cast<unsigned long long>(corr_changes), periods);
+  r.check(sd_changes >= 2, "STATUS.SD changed within only %llu windows", static_cast<unsigned long long>(sd_changes));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1819,6 +1949,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
       {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
+      {"frame_corr_cycle", test_frame_corr_cycle, Set::kCi},
   };
   return cases;
 }
