@@ -515,6 +515,8 @@ struct RxConfig {
   int rs_result_lag = 600;     // cycles after the last word of row 3 for an RS frame
   // Four-lane mode: the failures send the lanes away instead of the aligner leaving
   bool four_lane = false;
+  // BUILD bit 0. Without the codec, RS mode decodes no row and gives no frame result.
+  bool rs_codec = true;
 };
 
 struct ClientOut {

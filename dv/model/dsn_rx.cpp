@@ -1005,6 +1005,7 @@ struct RxModel::Impl {
   // RS ---------------------------------------------------------------------------
 
   void decode_rs_row(uint64_t cycle, int64_t frame, int r) {
+    if (!cfg.rs_codec) return;
     FrameRec& fr = frames[frame];
     std::vector<uint8_t> row(kRowBytes);
     for (int j = 0; j < kRowBytes; ++j) {

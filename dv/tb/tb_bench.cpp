@@ -352,6 +352,7 @@ dsn::RxConfig Bench::rx_config() const {
   config.forced_mode = rx_force == 3 ? Mode::kRs : Mode::kStaircase;
   if (line.four_lanes()) config.d_rx += deskew_delay;
   config.four_lane = line.four_lanes();
+  if (build) config.rs_codec = rs_built;
   return config;
 }
 
