@@ -1918,6 +1918,65 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// ---------------------------------------------------------------------------
+// RS mode in a build without the RS codec
+
+// RX_MODE.FORCE 3 on a clean staircase far end. The mode is known from the frame that
+// completes the lock, no row is decoded, and every client word leaves flagged unprotected
+// in RS mode. A build with the codec would find every codeword of these frames
+// uncorrectable and leave the position after four frames, so a receiver that stays in
+// frame shows that the frames give the aligner no result.
+void test_rx_rs_without_codec(Result& r, const RunOptions& o) {
+  constexpr uint64_t kFrames = 24;
+  Bench b(r, o, (kFrames + 30) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  if (b.rs_built) throw Skip{"the RS codec is in this build (BUILD bit 0 is 1)"};
+  b.set_rx_force(kForceRs);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.start_rx_model(b.rx_config());
+  WordTally tally;
+  tally_words(b, tally);
+
+  // Lock, then one status read a frame
+  if (!b.run_until([&] { return (b.read(DSN_REG_STATUS) & kLocked) == kLocked; }, 8 * kFrame, "receive lock"))
+    return;
+  uint32_t mode = b.read(DSN_REG_RX_MODE);
+  r.check(mode == (kForceRs | DSN_RX_MODE_CURRENT_MASK), "RX_MODE reads 0x%03x after the lock, 0x%03x expected", mode,
+          kForceRs | DSN_RX_MODE_CURRENT_MASK);
+  int dropped = 0;
+  for (uint64_t frame = 0; frame < kFrames; ++frame) {
+    run_frames(b, 1);
+    dropped += (b.read(DSN_REG_STATUS) & kLocked) != kLocked;
+  }
+  mode = b.read(DSN_REG_RX_MODE);
+  const uint32_t oof = b.read(DSN_REG_OOF_EVENTS);
+  const dsn::Counters counters = b.model->counters();
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+
+  r.check(dropped == 0, "STATUS left frame or multiframe lock in %d of %llu frame times", dropped,
+          static_cast<unsigned long long>(kFrames));
+  r.check(oof == 0, "OOF_EVENTS reads %u, 0 expected", oof);
+  r.check(mode == (kForceRs | DSN_RX_MODE_CURRENT_MASK), "RX_MODE reads 0x%03x at the end", mode);
+  r.check(counters.decode_failures == 0 && counters.decode_passes == 0,
+          "the model counted %llu failed and %llu passed frames",
+          static_cast<unsigned long long>(counters.decode_failures),
+          static_cast<unsigned long long>(counters.decode_passes));
+  r.check(tally.words >= (kFrames - 4) * dsn::kPayloadWords, "only %llu client words",
+          static_cast<unsigned long long>(tally.words));
+  r.check(tally.unprotected == tally.words && tally.rs_words == tally.words,
+          "of %llu client words %llu flagged unprotected and %llu in RS mode, all expected",
+          static_cast<unsigned long long>(tally.words), static_cast<unsigned long long>(tally.unprotected),
+          static_cast<unsigned long long>(tally.rs_words));
+  r.check(tally.wrong == 0, "%llu client words differ from the far end's data on a clean line",
+          static_cast<unsigned long long>(tally.wrong));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1950,6 +2009,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
       {"frame_corr_cycle", test_frame_corr_cycle, Set::kCi},
+      {"rx_rs_without_codec", test_rx_rs_without_codec, Set::kCiLite},
   };
   return cases;
 }
