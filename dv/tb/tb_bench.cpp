@@ -173,12 +173,22 @@ void Bench::tick() {
   }
   if (model) {
     if (deskew && feed_model) {
-      if (deskew_lost) model->force_out_of_frame();
-      if (have_deskewed) {
-        model->push(t, deskewed);
-        ++rx_words_in;
-      } else {
-        model->advance(t);
+      // The receive aligner delivers no word that entered it in the three cycles
+      // before the force, so the receive model takes the joined words three cycles
+      // late and drops those that a loss of lock overtakes.
+      if (deskew_lost)
+        for (Joined& j : joined) j.valid = false;
+      joined.push_back({t, have_deskewed && !deskew_lost, deskew_lost, deskewed});
+      if (joined.size() > 3) {
+        const Joined j = joined.front();
+        joined.pop_front();
+        if (j.force) model->force_out_of_frame();
+        if (j.valid) {
+          model->push(j.cycle, j.data);
+          ++rx_words_in;
+        } else {
+          model->advance(j.cycle);
+        }
       }
     } else if (internal_loopback && tx_taken && feed_model) {
       model->push(t, tx_word);
@@ -358,6 +368,7 @@ dsn::RxConfig Bench::rx_config() const {
 
 void Bench::start_rx_model(const dsn::RxConfig& config) {
   model = std::make_unique<dsn::RxModel>(config);
+  joined.clear();
   if (line.four_lanes()) deskew = std::make_unique<dsn::DeskewModel>();
   const uint64_t l = config.latency < 1024 ? 1024 : config.latency;
   rule.set_delay(l + config.d_rx);

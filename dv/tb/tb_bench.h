@@ -1,6 +1,7 @@
 // Top-level bench: the Verilated design with its drivers and checkers
 #pragma once
 
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
@@ -86,6 +87,14 @@ class Bench {
   size_t line_queue_limit = 8;
   std::function<void()> each_cycle;  // extra checks, after the outputs are sampled
   std::function<void(const ClientOut&)> on_expected;  // every client word the model gives
+  // Joined words on their way from the deskew model to the receive model
+  struct Joined {
+    uint64_t cycle = 0;
+    bool valid = false;
+    bool force = false;
+    Word data;
+  };
+  std::deque<Joined> joined;
 
   // Build information
   uint32_t build = 0;
