@@ -340,11 +340,14 @@ void LinePath::add_burst(uint64_t start, int length) { bursts_.emplace_back(star
 void LinePath::push(const Word& word) {
   static_cast<void>(carry_);
   if (four_lanes_) {
+    Word shaped = word;
+    if (corrupt) corrupt(lane_words_in_, shaped);
+    ++lane_words_in_;
     for (int p = 0; p < 4; ++p) {
       Lane& lane = lanes_[p];
       uint8_t bits[128];
       for (int i = 0; i < 128; ++i)
-        bits[i] = lane.noise ? static_cast<uint8_t>(rng_.next() & 1) : word.bit(128 * order_[p] + i);
+        bits[i] = lane.noise ? static_cast<uint8_t>(rng_.next() & 1) : shaped.bit(128 * order_[p] + i);
       int from = 0;
       if (lane.drop > 0) {
         from = std::min(lane.drop, 128);

@@ -191,7 +191,8 @@ class LinePath {
   void set_ber(double ber) { ber_ = ber; }
   // Receive stream starts with `bits` random bits, so the frame sits at that offset
   void set_offset(int bits);
-  // Called on every receive line word before it goes out, with its stream number
+  // Called on every receive line word before it goes out, with its stream number. With
+  // four lanes it gets every transmit word before the split, ahead of the lanes' errors.
   std::function<void(uint64_t, Word&)> corrupt;
   // Flips `length` stream bits from receive stream bit `start`
   void add_burst(uint64_t start, int length);
@@ -257,6 +258,7 @@ class LinePath {
 
   bool four_lanes_ = false;
   bool lanes_started_ = false;
+  uint64_t lane_words_in_ = 0;
   std::array<int, 4> order_ = {0, 1, 2, 3};
   std::array<Lane, 4> lanes_;
 

@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstdio>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tb_test_util.h"
@@ -632,6 +633,167 @@ void test_lanes_lane0_latest(Result& r, const RunOptions& o) {
   lanes_traffic(r, o, s, frames_scaled(o, 10), "lane 0 late by the skew limit");
 }
 
+// ---------------------------------------------------------------------------
+// A mark image in a lane's payload
+
+// The far end's client places the FAS and an MFAS copy that counts with the frame at
+// frame bytes 640 to 646, which is bits 0 to 55 of line word 10 and so the start of lane
+// word 10 of logical lane 0. The lanes run in order with no skew, and the receive
+// datapath leaves its reset after the true FAS of a frame and before the image, so lane 0
+// takes the image and the others their true marks. The image lane lags the others by 10
+// words and its copies agree with theirs, so the deskew unit locks, and the receive
+// aligner goes in frame on the FAS image. Its frames do not decode, and after four
+// failures every lane leaves its mark. Lane 0 then confirms the true FAS (a slip), the
+// others their old positions, and the far end's data follows.
+void test_lanes_image_leave(Result& r, const RunOptions& o) {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = kImageWord * dsn::kWordBytes;
+  constexpr int kPayloadWord = (kImageByte - dsn::kOhBytes) / dsn::kWordBytes;
+  constexpr int kPayloadByte = (kImageByte - dsn::kOhBytes) % dsn::kWordBytes;
+  constexpr uint64_t kFrames = 64;
+  Bench b(r, o, (kFrames + 60) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  b.set_rx_force(2);
+  b.write(DSN_REG_LANE_MODE, DSN_LANE_MODE_FOUR_LANE_MASK);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.deskew_delay = (b.read(DSN_REG_LANE_MODE) & DSN_LANE_MODE_DELAY_MASK) >> DSN_LANE_MODE_DELAY_SHIFT;
+  b.line.set_four_lanes(true);
+
+  // Image and copy, scrambled so that they reach the line exact. Row 0's scrambler byte
+  // over byte 6 applies to the copy.
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  b.client.shape = [&](Word& word) {
+    const uint64_t sequence = b.history.size();
+    if (sequence % dsn::kPayloadWords != kPayloadWord) return;
+    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
+    for (int i = 0; i < 6; ++i) word.set_byte(kPayloadByte + i, key[kImageByte + i] ^ fas[i]);
+    word.set_byte(kPayloadByte + 6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>(frame % dsn::kMfFrames));
+  };
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++line_frames;
+    bool image = data.byte(6) == ((word / kFrame) % dsn::kMfFrames ^ key[6]);
+    for (int i = 0; i < 6; ++i) image &= data.byte(i) == fas[i];
+    images += image;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.run(300);
+  b.tx_ready = Pattern::always();
+  b.run_until([&] { return b.line.lane_words_out(0) >= 2 * kFrame + 2; }, 4 * kFrame, "frame 2 on lane 0");
+  b.write(DSN_REG_CTRL, 0);
+  const uint64_t start_word = b.line.lane_words_out(0);
+  b.run(2);
+  b.start_rx_model(b.rx_config());
+  b.rule.set_warmup_frames(warmup_for(0));
+  r.check(start_word % kFrame < static_cast<uint64_t>(kImageWord),
+          "the receive reset ended at lane word %llu of a frame, after the image",
+          static_cast<unsigned long long>(start_word % kFrame));
+
+  // Far-end words, the model's fourth failure, and the cycles in which each lane takes
+  // the lane word of its held mark
+  uint64_t words = 0;
+  uint64_t far_end = 0;
+  uint64_t other_after = 0;
+  uint64_t first_far_end = UINT64_MAX;
+  uint64_t fourth_failure = UINT64_MAX;
+  std::array<uint64_t, 4> lane_words = {0, 0, 0, 0};
+  std::vector<std::pair<uint64_t, int>> marks;
+  b.each_cycle = [&] {
+    if (fourth_failure == UINT64_MAX && b.model->counters().decode_failures >= 4) fourth_failure = b.cycle();
+    for (int p = 0; p < 4; ++p) {
+      const uint64_t now = b.line.lane_words_out(p);
+      const uint64_t held = p == 0 ? kImageWord : static_cast<uint64_t>(dsn::lane_marker_position(p));
+      for (uint64_t w = lane_words[p]; w < now; ++w)
+        if (w % kFrame == held) marks.emplace_back(b.cycle(), p);
+      lane_words[p] = now;
+    }
+    if (!b.rx_valid) return;
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{b.top()->rx_client_tdata_o[2 * i]} | uint64_t{b.top()->rx_client_tdata_o[2 * i + 1]} << 32;
+    ++words;
+    if (b.history.find(data)) {
+      ++far_end;
+      first_far_end = std::min(first_far_end, b.cycle());
+    } else if (first_far_end != UINT64_MAX) {
+      ++other_after;
+    }
+  };
+
+  // Deskew status once a frame: lock changes and the causes seen without lock
+  bool locked = false;
+  int locks = 0;
+  int losses = 0;
+  uint32_t causes = 0;
+  uint32_t irq = 0;
+  for (uint64_t frame = 0; frame < kFrames; ++frame) {
+    run_frames(b, 1);
+    const uint32_t status = b.read(DSN_REG_DESKEW_STATUS);
+    if (deskew_locked(status) != locked) ++(locked ? losses : locks);
+    locked = deskew_locked(status);
+    if (!locked && locks > 0) causes |= status;
+    irq |= b.read(DSN_REG_IRQ_STATUS);
+  }
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  const uint32_t oof_events = b.read(DSN_REG_OOF_EVENTS);
+  check_deskew_regs(r, b, "after the recovery");
+  b.each_cycle = nullptr;
+  const dsn::DeskewStatus deskew = b.deskew->status();
+  const dsn::Counters counters = b.model->counters();
+
+  // Held marks taken near the fourth failure, where the specification leaves the mark
+  // at which the lanes leave open. The failure counts up to 32 cycles after the block
+  // freezes, the model takes it at the freeze and passes it on three cycles late, and a
+  // lane judges a mark up to 7 cycles after it takes it.
+  int near = 0;
+  for (const auto& mark : marks) {
+    if (fourth_failure == UINT64_MAX || mark.first + 12 < fourth_failure || mark.first > fourth_failure + 32) continue;
+    ++near;
+    r.note("lane %d takes its held mark in cycle %llu, %+lld from the model's fourth failure", mark.second,
+           static_cast<unsigned long long>(mark.first), static_cast<long long>(mark.first - fourth_failure));
+  }
+  r.note("receive reset ended at lane word %llu; deskew locked %d and lost %d times, causes seen 0x%08x; model: %llu "
+         "losses, %llu slips, %llu failed and %llu passed decode results, fourth failure in cycle %llu with %d held "
+         "marks near it; %llu client words, %llu of them the far end's data, the first in cycle %llu; OOF_EVENTS %u",
+         static_cast<unsigned long long>(start_word), locks, losses, causes,
+         static_cast<unsigned long long>(deskew.losses), static_cast<unsigned long long>(deskew.slips),
+         static_cast<unsigned long long>(counters.decode_failures),
+         static_cast<unsigned long long>(counters.decode_passes), static_cast<unsigned long long>(fourth_failure),
+         near, static_cast<unsigned long long>(words), static_cast<unsigned long long>(far_end),
+         static_cast<unsigned long long>(first_far_end), oof_events);
+  r.check(images == line_frames && images >= kFrames, "%llu of %llu frames carry the image at line word 10",
+          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(near == 0, "the model cannot place the lanes' exit: %d held marks taken within 12 cycles before and 32 "
+          "after its fourth failure", near);
+  r.check(deskew.losses == 1 && deskew.lost_oof && deskew.slips >= 1,
+          "model: %llu losses (lane OOF %d) and %llu slips, one loss by lane OOF and a slip of lane 0 expected",
+          static_cast<unsigned long long>(deskew.losses), deskew.lost_oof,
+          static_cast<unsigned long long>(deskew.slips));
+  r.check(counters.decode_failures >= 4 && counters.oof_events == 1,
+          "model: %llu failed decode results and %llu OOF entries, at least 4 and exactly 1 expected",
+          static_cast<unsigned long long>(counters.decode_failures),
+          static_cast<unsigned long long>(counters.oof_events));
+  r.check(locks == 2 && losses == 1, "deskew locked %d and lost the lock %d times, twice and once expected", locks,
+          losses);
+  r.check(causes & DSN_DESKEW_LANE_OOF_MASK, "DESKEW_STATUS without the lane OOF cause while unlocked (0x%08x)",
+          causes);
+  r.check(irq & DSN_IRQ_DESKEW_LOST_MASK, "IRQ_STATUS 0x%03x without DESKEW_LOST", irq);
+  r.check(oof_events == 1, "OOF_EVENTS reads %u, 1 expected", oof_events);
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(far_end >= 8 * dsn::kPayloadWords && other_after == 0,
+          "%llu of %llu client words carry the far end's data, %llu other words after the first of them",
+          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(words),
+          static_cast<unsigned long long>(other_after));
+  finish_lanes(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& lane_test_cases() {
@@ -654,6 +816,7 @@ const std::vector<TestCase>& lane_test_cases() {
       {"lanes_mode_register", test_lanes_mode_register, Set::kCi},
       {"lanes_post_fec_4.5e-3", test_lanes_post_fec, Set::kLong},
       {"lanes_lane0_latest", test_lanes_lane0_latest, Set::kCi},
+      {"lanes_image_leave", test_lanes_image_leave, Set::kCi},
   };
   return cases;
 }
