@@ -1,6 +1,7 @@
 // Top-level tests: tests aimed at single faults
 #include <algorithm>
 #include <cstdio>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -321,6 +322,163 @@ void test_fas_image_payload(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// The image of fas_image_payload on an RS far end, with RX_MODE.FORCE 3. The mode is
+// known from the frame that completes the lock on the image, so its rows are decoded,
+// and every codeword of such a frame is uncorrectable. The fourth failed frame counts
+// by about s0 + 6, the aligner leaves at the next FAS of the image, and the true FAS
+// follows within a frame and confirms a frame later. Two frames in sequence give the
+// lock again, so the far end's data is delivered from about s0 + 10 on.
+//
+// An RS frame result counts up to 600 cycles after the last word of its row 3, which
+// spans the next two frame starts, so the frame at which the aligner leaves is open
+// and no model can follow the words exactly. The run has no model, and every word is
+// held to the rules that do not depend on that frame.
+void test_rs_image_leave(Result& r, const RunOptions& o) {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
+  constexpr uint64_t kRecoverFrames = 13;
+  constexpr uint64_t kFrames = 30;
+  constexpr uint32_t kRsCodewords = 4 * 16;
+  Bench b(r, o, (kFrames + 60) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  require_rs(b);
+  b.set_rx_force(3);
+
+  // Far end in RS from its own reset, at MFAS 0, with the receive datapath held in reset
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.write(DSN_REG_TX_MODE, 1);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.tx.set_mode_register(Mode::kRs);
+
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  b.client.shape = [&](Word& word) {
+    const uint64_t sequence = b.history.size();
+    if (sequence % dsn::kPayloadWords != kImageWord) return;
+    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
+    for (int i = 0; i < 6; ++i) word.set_byte(i, key[kImageByte + i] ^ fas[i]);
+    word.set_byte(6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>((frame + 37) % dsn::kMfFrames));
+  };
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++line_frames;
+    bool image = true;
+    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
+    images += image;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.run(300);
+  b.tx_ready = Pattern::always();
+  b.run_until([&] { return b.line.words_out() >= 2 * kFrame + 1; }, 4 * kFrame, "frame 2 on the line");
+  b.write(DSN_REG_CTRL, 0);
+  b.run(2);
+  const uint64_t start_word = b.line.words_out();
+  const uint64_t start_cycle = b.cycle();
+  b.rule.set_delay(b.latency + b.d_rx);
+  r.check(start_word % kFrame < static_cast<uint64_t>(kImageWord),
+          "the receiver started at word %llu of a frame, after the image", static_cast<unsigned long long>(start_word % kFrame));
+
+  // Client words: the far end's data, and before its first word the image frames' words,
+  // which must be flagged in RS mode
+  uint64_t words = 0;
+  uint64_t far_end = 0;
+  uint64_t far_end_flagged = 0;
+  uint64_t other_after = 0;
+  uint64_t image_words = 0;
+  uint64_t image_unflagged = 0;
+  uint64_t image_uncorrectable = 0;
+  uint64_t first_far_end = UINT64_MAX;
+  std::vector<std::pair<uint64_t, uint64_t>> image_frames;  // words and uncorrectable words
+  const ClientHistory& history = b.history;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{b.top()->rx_client_tdata_o[2 * i]} | uint64_t{b.top()->rx_client_tdata_o[2 * i + 1]} << 32;
+    const uint8_t user = b.top()->rx_client_tuser_o;
+    ++words;
+    if (history.find(data)) {
+      ++far_end;
+      far_end_flagged += (user & (dsn::kUserUncorrectable | dsn::kUserUnprotected)) != 0;
+      first_far_end = std::min(first_far_end, b.cycle());
+    } else if (first_far_end != UINT64_MAX) {
+      ++other_after;
+    } else {
+      ++image_words;
+      if ((user & dsn::kUserFrameStart) || image_frames.empty()) image_frames.emplace_back(0, 0);
+      ++image_frames.back().first;
+      image_frames.back().second += (user & dsn::kUserUncorrectable) != 0;
+      image_unflagged += (user & dsn::kUserRsMode) == 0 ||
+                         (user & (dsn::kUserUncorrectable | dsn::kUserUnprotected)) == 0;
+      image_uncorrectable += (user & dsn::kUserUncorrectable) != 0;
+    }
+  };
+  run_frames(b, kFrames);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  const uint32_t mode = b.read(DSN_REG_RX_MODE);
+  const uint32_t oof_events = b.read(DSN_REG_OOF_EVENTS);
+  const uint32_t uncorrectable = b.read(DSN_REG_UNCORR_CW);
+  const uint32_t corrected = b.read(DSN_REG_CORR_ONES) + b.read(DSN_REG_CORR_ZEROS);
+  b.each_cycle = nullptr;
+  const uint64_t bound = start_cycle + kRecoverFrames * kFrame + b.latency + b.d_rx + kFrame;
+  r.note("receiver started at line word %llu in cycle %llu; %llu client words, %llu of the image frames (%llu "
+         "uncorrectable, %llu unflagged or not in RS mode) before the first of the far end's %llu (%llu flagged) in "
+         "cycle %llu, bound %llu, %llu others after it; STATUS 0x%02x, RX_MODE 0x%03x, OOF_EVENTS %u, UNCORR_CW %u, "
+         "corrected bits %u",
+         static_cast<unsigned long long>(start_word), static_cast<unsigned long long>(start_cycle),
+         static_cast<unsigned long long>(words), static_cast<unsigned long long>(image_words),
+         static_cast<unsigned long long>(image_uncorrectable), static_cast<unsigned long long>(image_unflagged),
+         static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(far_end_flagged),
+         static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+         static_cast<unsigned long long>(other_after), status, mode, oof_events, uncorrectable, corrected);
+  r.check(images == line_frames && images >= kFrames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(image_words > 0 && image_unflagged == 0 && image_uncorrectable > 0,
+          "%llu words of the image frames, %llu of them unflagged or not in RS mode and %llu uncorrectable",
+          static_cast<unsigned long long>(image_words), static_cast<unsigned long long>(image_unflagged),
+          static_cast<unsigned long long>(image_uncorrectable));
+  // Every image frame that arrived whole in lock was decoded and keeps its flags across
+  // the flush, so only the last one, which the new position may cut, can have words
+  // without the uncorrectable flag
+  std::string per_frame;
+  uint64_t short_frames = 0;
+  for (size_t i = 0; i < image_frames.size(); ++i) {
+    per_frame += " " + std::to_string(image_frames[i].second) + "/" + std::to_string(image_frames[i].first);
+    short_frames += i + 1 < image_frames.size() && image_frames[i].second != image_frames[i].first;
+  }
+  r.note("uncorrectable words of the delivered image frames:%s", per_frame.c_str());
+  r.check(image_frames.size() >= 2 && short_frames == 0,
+          "%llu of %zu delivered image frames before the last have words without the uncorrectable flag:%s",
+          static_cast<unsigned long long>(short_frames), image_frames.size(), per_frame.c_str());
+  // Every codeword of a decoded image frame fails and the far end's frames are clean, so
+  // at least the four failed frames count in whole
+  r.check(uncorrectable >= 4 * kRsCodewords, "UNCORR_CW reads %u, at least %u expected", uncorrectable,
+          4 * kRsCodewords);
+  r.check(oof_events == 1, "OOF_EVENTS reads %u, one exit expected", oof_events);
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(mode == (3 | DSN_RX_MODE_CURRENT_MASK), "RX_MODE 0x%03x at the end, RS forced and in use expected", mode);
+  r.check(first_far_end <= bound && other_after == 0,
+          "first client word of the far end's data in cycle %llu, by cycle %llu expected; %llu of %llu client words "
+          "carry the far end's data, %llu other words after the first of them",
+          static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(words),
+          static_cast<unsigned long long>(other_after));
+  // The first far-end words leave L + D_RX after their arrival, about ten frame times
+  r.check(far_end >= (kFrames - kRecoverFrames - 11) * dsn::kPayloadWords && far_end_flagged == 0,
+          "%llu client words of the far end's data, %llu of them flagged", static_cast<unsigned long long>(far_end),
+          static_cast<unsigned long long>(far_end_flagged));
+  b.drain();
+  print_rx_summary(r, b);
+  r.check(b.rule.latency_errors() == 0, "%llu client words off the latency rule",
+          static_cast<unsigned long long>(b.rule.latency_errors()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -332,6 +490,7 @@ const std::vector<TestCase>& fault_test_cases() {
       {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
       {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
       {"fas_image_payload", test_fas_image_payload, Set::kCi},
+      {"rs_image_leave", test_rs_image_leave, Set::kCiFull},
   };
   return cases;
 }
