@@ -1918,6 +1918,68 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// The RS part of FRAME_CORR read around a + 9 on an RS far end at BER 1e-3, where the
+// staircase part stays 0. The hand-off of a row's corrections is the design's, anywhere
+// from the arrival of its last word to the first departure, so each value is held to
+// the rule that it changes only at a + 9, and the sum over a run of frame times to the
+// model's corrections of the rows that can have been handed off in it. A departure
+// comes L cycles after the arrival, and ten frame times cover L.
+void test_frame_corr_rs_cycle(Result& r, const RunOptions& o) {
+  constexpr int kFrames = 40;
+  constexpr int kLag = 10;
+  constexpr int kReads = 5;
+  Bench b(r, o, (kFrames + 60) * kFrame * 4);
+  cold_start(b, Mode::kRs, kForceRs, 1e-3);
+  run_frames(b, 12);
+  r.check(b.latency <= kLag * kFrame, "LATENCY.L %u is longer than %d frame times", b.latency, kLag);
+
+  std::vector<uint64_t> model_total;  // RS corrections of the model at each frame start
+  std::vector<uint32_t> shown;        // FRAME_CORR from a + 9
+  uint64_t frame = b.line.words_out() / kFrame + 1;
+  int unsteady = 0;
+  for (int i = 0; i < kFrames; ++i, ++frame) {
+    const uint64_t bit = frame * dsn::kFrameBits;
+    if (!b.run_until([&] { return b.line.has_arrived(bit); }, 4 * kFrame, "frame start")) return;
+    const uint64_t start = b.line.arrival_of_bit(bit);
+    const dsn::Counters c = b.model->counters();
+    model_total.push_back(c.corrected_ones + c.corrected_zeros);
+    const uint64_t first = start + 5 + (i & 1);
+    uint32_t before = UINT32_MAX;
+    uint32_t after = UINT32_MAX;
+    for (int k = 0; k < kReads; ++k) {
+      b.run(first + 2 * k - std::min(first + 2 * k, b.cycle()));
+      const uint64_t cycle = b.cycle();
+      const uint32_t value = b.read(DSN_REG_FRAME_CORR);
+      uint32_t& kept = cycle < start + 9 ? before : after;
+      if (kept != UINT32_MAX && kept != value && unsteady++ < 6)
+        r.fail("FRAME_CORR changes from %u to %u in cycle %llu, %+lld from a + 9 of the frame start in cycle %llu",
+               kept, value, static_cast<unsigned long long>(cycle), static_cast<long long>(cycle - start - 9),
+               static_cast<unsigned long long>(start));
+      kept = value;
+    }
+    shown.push_back(after);
+  }
+  finish_loop(r, b, false);
+
+  // Frame times kLag to kFrames - 1 end at frame starts kLag to kFrames - 1
+  uint64_t sum = 0;
+  for (int i = kLag + 1; i < kFrames; ++i) sum += shown[i];
+  const uint64_t low = model_total[kFrames - 1 - kLag] - model_total[kLag];
+  const uint64_t high = model_total[kFrames - 1] - model_total[0];
+  std::string values;
+  for (uint32_t v : shown) values += " " + std::to_string(v);
+  r.note("FRAME_CORR from a + 9:%s", values.c_str());
+  r.note("sum over frame times %d to %d: %llu, model bounds %llu to %llu", kLag + 1, kFrames - 1,
+         static_cast<unsigned long long>(sum), static_cast<unsigned long long>(low),
+         static_cast<unsigned long long>(high));
+  r.check(sum >= low && sum <= high, "FRAME_CORR sums to %llu over %d frame times, model bounds %llu to %llu",
+          static_cast<unsigned long long>(sum), kFrames - 1 - kLag, static_cast<unsigned long long>(low),
+          static_cast<unsigned long long>(high));
+  r.check(low > 0, "the model corrected nothing in RS mode at BER 1e-3");
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 // ---------------------------------------------------------------------------
 // RS mode in a build without the RS codec
 
@@ -2010,6 +2072,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
       {"frame_corr_cycle", test_frame_corr_cycle, Set::kCi},
       {"rx_rs_without_codec", test_rx_rs_without_codec, Set::kCiLite},
+      {"frame_corr_rs_cycle", test_frame_corr_rs_cycle, Set::kCiFull},
   };
   return cases;
 }
