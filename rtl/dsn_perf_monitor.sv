@@ -27,7 +27,6 @@ module dsn_perf_monitor (
   import dsn_regs_pkg::*;
 
   localparam int unsigned INC_W = 10;
-  localparam int unsigned THRESHOLD_W = 20;
   localparam int unsigned RUN_W = 8;
 
   typedef logic [REG_W-1:0] count_t;
@@ -97,7 +96,7 @@ module dsn_perf_monitor (
   // staircase part changes at s + T_SCHED + 16.
   localparam int unsigned PERIOD_DELAY = 11;
   localparam int unsigned FRAME_DELAY = 8;
-  localparam int unsigned PERIOD_WAIT = T_SCHED + 16 - 2 - PERIOD_DELAY;
+  localparam int unsigned PERIOD_WAIT = T_SCHED + 16 - 1 - PERIOD_DELAY;
   localparam int unsigned WAIT_W = $clog2(PERIOD_WAIT + 1);
   localparam int unsigned GUARD = PERIOD_DELAY - FRAME_DELAY;
   localparam int unsigned PERIOD_W = 16;
@@ -128,6 +127,7 @@ module dsn_perf_monitor (
   logic                  period_taken;
   logic                  period_update;
   count_t                frame_corr;
+  count_t                frame_corr_next;
 
   // A period start that comes within GUARD cycles after a flush belongs to a period that
   // started before the flush, because it travels longer, so it is dropped too.
@@ -152,6 +152,8 @@ module dsn_perf_monitor (
     end
   end
 
+  assign frame_corr_next = REG_W'(staircase_next) + REG_W'(rs_next);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_pending <= 1'b0;
@@ -165,7 +167,7 @@ module dsn_perf_monitor (
     end else begin
       staircase_part <= staircase_next;
       rs_part        <= rs_next;
-      frame_corr     <= REG_W'(staircase_next) + REG_W'(rs_next);
+      frame_corr     <= frame_corr_next;
 
       // Staircase flips of the running period
       if (period_taken) begin
@@ -202,33 +204,25 @@ module dsn_perf_monitor (
     end
   end
 
-  // Signal degrade, judged a cycle after each frame start on the value FRAME_CORR holds then
-  logic                   judge;
-  logic [THRESHOLD_W-1:0] threshold;
-  logic [      RUN_W-1:0] frames_needed;
-  logic                   degraded;
-  logic [      RUN_W-1:0] run;
-  logic                   sd;
-  logic                   sd_event;
+  // Signal degrade, judged at each frame start on the value that FRAME_CORR takes with it, so
+  // that STATUS.SD changes in the same cycle as FRAME_CORR
+  logic [RUN_W-1:0] frames_needed;
+  logic             degraded;
+  logic [RUN_W-1:0] run;
+  logic             sd;
+  logic             sd_event;
 
-  assign degraded = frame_corr > REG_W'(threshold);
+  assign frames_needed = (sd_frames_i == '0) ? RUN_W'(1) : sd_frames_i;
+  assign degraded = frame_corr_next > REG_W'(sd_threshold_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      judge         <= 1'b0;
-      threshold     <= THRESHOLD_W'(SD_THRESHOLD_RESET);
-      frames_needed <= RUN_W'(SD_FRAMES_RESET);
-      run           <= '0;
-      sd            <= 1'b0;
-      sd_event      <= 1'b0;
+      run      <= '0;
+      sd       <= 1'b0;
+      sd_event <= 1'b0;
     end else begin
-      judge    <= events.frame_event;
       sd_event <= 1'b0;
       if (events.frame_event) begin
-        threshold     <= sd_threshold_i;
-        frames_needed <= (sd_frames_i == '0) ? RUN_W'(1) : sd_frames_i;
-      end
-      if (judge) begin
         if (degraded != sd) begin
           if (run + 1'b1 >= frames_needed) begin
             run      <= '0;
@@ -268,10 +262,11 @@ module dsn_perf_monitor (
 
 `ifndef SYNTHESIS
   a_sd_at_frame_result :
-  assert property (@(posedge clk) disable iff (!rst_n) sd != $past(sd) |-> $past(judge));
-
-  a_frames_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) frames_needed != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) sd != $past(
+      sd
+  ) |-> $past(
+      events.frame_event
+  ));
 
   // Periods are at least 504 cycles apart, so a period's update is made before the next
   // period start arrives
