@@ -303,9 +303,9 @@ class BlockEncoder {
 
 struct WindowConfig {
   int passes = 4;         // P
-  int veto_passes = 2;    // passes of a period with the crossing veto, at most passes - 1
-  // Runs passes - 1 passes (at least one), with the veto passes still capped at
-  // passes - 1, for a newest block that completes after C_LATE
+  int veto_passes = 2;    // passes of a period with the crossing veto, at most one below the passes run
+  // Newest block live but complete after C_LATE. With passes of 3 or more the
+  // period runs passes - 1 passes and vetoes at most passes - 2 of them.
   bool one_pass_fewer = false;
   int g_max = 320;        // counted groups a period
   int lanes = kLanes;     // components a group
@@ -489,7 +489,7 @@ struct RxConfig {
   int f_lead = 6;             // F_LEAD
   int t_stop = 256;           // T_STOP
   int passes = 4;             // DEC_CFG.PASSES
-  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1
+  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1, or passes - 2 in a shortened period
   int g_max = 320;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;

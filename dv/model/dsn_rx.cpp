@@ -761,7 +761,7 @@ struct RxModel::Impl {
     WindowConfig wc = window.config();
     wc.passes = p.passes;
     wc.veto_passes = p.veto;
-    // Set k live but late: one pass fewer
+    // Set k live but complete after C_LATE
     auto newest = blocks.find(k);
     wc.one_pass_fewer = newest_complete && newest != blocks.end() && newest->second.in_window &&
                         newest->second.decoded && !newest->second.frozen &&

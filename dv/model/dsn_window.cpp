@@ -44,6 +44,12 @@ uint32_t row_state(const BchCodec& code, const BitMatrix& block, int c) {
   return s;
 }
 
+// Passes of the period. A late newest block takes a pass off only when P is 3 or
+// more, because a shorter period fits T_ISSUE anyway.
+int period_passes(const WindowConfig& config) {
+  return config.one_pass_fewer && config.passes >= 3 ? config.passes - 1 : config.passes;
+}
+
 }  // namespace
 
 void BlockEncoder::encode(const BitMatrix* previous, BitMatrix& block) const {
@@ -198,8 +204,9 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
   Slot* older = find(set - 1);
   const int n = code_.half();
   const int lanes = config_.lanes;
-  // The last pass is never vetoed, so it can undo a miscorrection of set k in pass 1
-  const bool veto_on = pass < std::min(config_.veto_passes, config_.passes - 1);
+  // The last pass of the period, shortened or not, is never vetoed, so it can undo
+  // a miscorrection of set k in pass 1
+  const bool veto_on = pass < std::min(config_.veto_passes, period_passes(config_) - 1);
   auto captured = [&](int64_t s, int comp, bool& zero) {
     auto it = capture_.find(s);
     if (it == capture_.end()) return false;
@@ -311,7 +318,7 @@ PeriodStats StaircaseWindow::run_period(int64_t k, bool newest_live) {
     return slot && slot->set_valid && !slot->frozen;
   };
 
-  const int passes = config_.one_pass_fewer ? std::max(1, config_.passes - 1) : config_.passes;
+  const int passes = period_passes(config_);
   bool stop = false;
   for (int pass = 0; pass < passes && !stop; ++pass) {
     // Nonzero flags of the live sets at the pass start

@@ -560,12 +560,14 @@ void test_window_vetoes() {
     bool fewer;
     bool fixed;
   };
-  // VETO_PASSES acts as at most P - 1, so the last pass of the period fixes it. A
-  // period that runs one pass fewer keeps that cap, so with P = 3 and two veto
-  // passes it vetoes both of its passes and leaves the codeword.
+  // VETO_PASSES acts as at most one below the passes the period runs, so its last
+  // pass fixes the codeword. A late newest block takes a pass off only at P of 3 or
+  // more (P = 2 keeps two passes and one veto pass), and then the cap is P - 2.
   for (const Case& cs : {Case{1, 1, false, true}, Case{1, 0, false, true}, Case{2, 1, false, true},
                          Case{2, 2, false, true}, Case{3, 8, false, true}, Case{3, 1, true, true},
-                         Case{3, 2, true, false}, Case{1, 1, true, true}}) {
+                         Case{3, 2, true, true}, Case{1, 1, true, true}, Case{2, 1, true, true},
+                         Case{2, 8, true, true}, Case{4, 2, true, true}, Case{4, 8, true, true},
+                         Case{4, 3, false, true}}) {
     WindowConfig wc;
     wc.passes = cs.passes;
     wc.veto_passes = cs.veto;
@@ -583,13 +585,13 @@ void test_window_vetoes() {
     const bool fixed = win.bits(1) == clean[1];
     std::string why;
     const bool inv = win.check_invariant(&why);
-    const int run = cs.fewer ? std::max(1, cs.passes - 1) : cs.passes;
-    const int vetoed = std::min({cs.veto, cs.passes - 1, run});
-    check(zero_before && fixed == cs.fixed && inv && st.passes_run <= run &&
+    const int run = cs.fewer && cs.passes >= 3 ? cs.passes - 1 : cs.passes;
+    const int vetoed = std::min(cs.veto, run - 1);
+    check(zero_before && fixed == cs.fixed && inv && st.passes_run == vetoed + 1 &&
               st.veto_crossing == static_cast<int>(column_word.size()) * vetoed,
           "crossing veto, P = " + std::to_string(cs.passes) + (cs.fewer ? " less one" : "") + ", veto passes " +
-              std::to_string(cs.veto) + ": fixed " + std::to_string(fixed) + ", crossing vetoes " +
-              std::to_string(st.veto_crossing));
+              std::to_string(cs.veto) + ": fixed " + std::to_string(fixed) + ", passes " +
+              std::to_string(st.passes_run) + ", crossing vetoes " + std::to_string(st.veto_crossing));
   }
 
   // A flip into the frozen B_0 is vetoed whole
