@@ -259,6 +259,8 @@ struct RxModel::Impl {
   };
   std::map<int64_t, BlockRec> blocks;
   int64_t newest_added = -1;
+  bool freezes_done = false;      // some period has done its freezes
+  uint64_t last_freeze_start = 0;  // start of the latest such period
 
   struct Period {
     uint64_t start;
@@ -340,6 +342,8 @@ struct RxModel::Impl {
     window.clear();
     periods.clear();
     newest_added = -1;
+    freezes_done = false;
+    last_freeze_start = 0;
     for (StoredWord& w : words) w.flushed = true;
     mf_locked = false;
     last_mfas_valid = false;
@@ -703,6 +707,13 @@ struct RxModel::Impl {
     if (whole(g) && !previous_ok && cfg.first_block_column_flips) window.set_flips_allowed(g, true);
     b.in_window = true;
     newest_added = g;
+
+    // The newest block of a period completes after its start, so the freezes done
+    // there could not see it. It is frozen from that start on all the same when its
+    // first word departs before s + T_SCHED, which a short L brings about.
+    if (freezes_done && b.started &&
+        b.first_arrival + latency < last_freeze_start + static_cast<uint64_t>(cfg.t_sched))
+      freeze_block(g, last_freeze_start);
   }
 
   void period_start(uint64_t cycle, int64_t new_block) {
@@ -733,6 +744,8 @@ struct RxModel::Impl {
   void freeze_for(Period& p) {
     if (p.frozen) return;
     p.frozen = true;
+    freezes_done = true;
+    last_freeze_start = std::max(last_freeze_start, p.start);
     for (auto& kv : blocks) {
       if (!kv.second.in_window || kv.second.retired || kv.second.frozen) continue;
       const bool by_time = kv.second.first_arrival + latency < p.start + static_cast<uint64_t>(cfg.t_sched);
