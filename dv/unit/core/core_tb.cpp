@@ -102,6 +102,7 @@ struct CaseConfig {
   // Line gap after the start word or the completing word of a block
   int64_t gap_after_start = -1;
   int64_t gap_after_complete = -1;
+  bool gap_after_every_start = false;
   int gap_cycles = 0;
   // Flush pulse or receive reset, some cycles after the start of a block; the stream then
   // resumes at word 0 of a later frame
@@ -124,6 +125,8 @@ struct CaseConfig {
   bool expect_flags = false;
   bool expect_budget = false;
   bool expect_late_newest = false;  // set k of some period completes after C_WAIT
+  bool expect_short_period = false; // some period runs P - 1 passes after C_LATE
+  bool expect_full_late_period = false;  // some period keeps its P of 1 or 2 after C_LATE
   bool expect_early_load = false;   // some column load comes before its period start
   bool expect_overrun = false;
   bool report_gating = false;
@@ -152,6 +155,8 @@ struct CaseResult {
   int latest_issue = 0;  // cycles after the period start
   int late_flips = 0;     // flips into flushed blocks after the flush
   int late_newest = 0;
+  int short_periods = 0;      // live set k after C_LATE, P of 3 or more
+  int full_late_periods = 0;  // live set k after C_LATE, P of 1 or 2
   int early_loads = 0;
   int stopped_blocks = 0;       // decoded blocks left unprotected by a line stop
   int revokes = 0;
@@ -432,7 +437,7 @@ void CoreBench::drive_word() {
             hold_start_ = cycle_;
           }
         }
-        if (blk == cfg_.gap_after_start) gap_until_ = cycle_ + 1 + cfg_.gap_cycles;
+        if (blk == cfg_.gap_after_start || cfg_.gap_after_every_start) gap_until_ = cycle_ + 1 + cfg_.gap_cycles;
         if (blk == cfg_.flush_block) flush_cycle_ = cycle_ + cfg_.disrupt_delay;
         if (blk == cfg_.reset_block) reset_cycle_ = cycle_ + cfg_.disrupt_delay;
       }
@@ -590,6 +595,7 @@ void CoreBench::execute_period(Period& p) {
   dsn::WindowConfig wc = window_->config();
   wc.passes = std::max(1, passes_for(k));
   wc.one_pass_fewer = newest_live && it->second.complete_cycle > p.start + kCLate;
+  if (wc.one_pass_fewer) ++(wc.passes >= 3 ? result_.short_periods : result_.full_late_periods);
   window_->set_config(wc);
   const dsn::PeriodStats st = window_->run_period(k, newest_live);
   result_.totals.groups_issued += st.groups_issued;
@@ -601,9 +607,13 @@ void CoreBench::execute_period(Period& p) {
   result_.totals.veto_crossing += st.veto_crossing;
   if (st.budget_hit) result_.totals.budget_hit = true;
   if (trace_)
-    std::printf("  model period of set %lld: passes %d, groups %d, corrected %d, budget %s\n",
-                static_cast<long long>(k), st.passes_run, st.groups_issued, st.corrected,
-                st.budget_hit ? "hit" : "left");
+    std::printf("  model period of set %lld: newest complete at s%+lld, passes %d, groups %d, corrected %d, "
+                "budget %s\n",
+                static_cast<long long>(k),
+                it != blocks_.end() && it->second.complete
+                    ? static_cast<long long>(it->second.complete_cycle) - static_cast<long long>(p.start)
+                    : -1ll,
+                st.passes_run, st.groups_issued, st.corrected, st.budget_hit ? "hit" : "left");
   for (const dsn::FlipRecord& fl : window_->take_flips()) {
     const int64_t mf = fl.block / dsn::kBlocksPerMf;
     const int u = static_cast<int>(fl.block % dsn::kBlocksPerMf) * kN + fl.row;
@@ -1277,6 +1287,41 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
   {
+    // At two valid words in three and a 50-cycle gap after every start word, the newest
+    // block completes between s + 56 and about s + 93, mostly after C_LATE, so most
+    // periods run three passes. VETO_PASSES 3 acts as 2 there, which leaves the third
+    // pass free to undo a miscorrection of set k.
+    CaseConfig c;
+    c.name = "late newest blocks at two words in three, P = 4, VETO_PASSES 3";
+    c.blocks = 12;
+    c.seed = 48;
+    c.valid_rate = 2.0 / 3.0;
+    c.gap_after_every_start = true;
+    c.gap_cycles = 50;
+    c.latency = 4000;
+    c.veto_passes = 3;
+    c.expect_short_period = true;
+    c.expect_veto_crossing = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 3e-3, rng); };
+    cases.push_back(c);
+  }
+  {
+    // With P = 2 a late newest block takes no pass off, and VETO_PASSES 2 acts as 1
+    CaseConfig c;
+    c.name = "late newest blocks at two words in three, P = 2, VETO_PASSES 2";
+    c.blocks = 12;
+    c.seed = 49;
+    c.valid_rate = 2.0 / 3.0;
+    c.gap_after_every_start = true;
+    c.gap_cycles = 50;
+    c.latency = 4000;
+    c.passes = 2;
+    c.expect_full_late_period = true;
+    c.expect_veto_crossing = true;
+    c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 3e-3, rng); };
+    cases.push_back(c);
+  }
+  {
     // flip_ready_i held low from s + 16 to s + 445 in the period of set 6, so issue runs into
     // T_ISSUE. The model comparison is suspended for that period only.
     CaseConfig c;
@@ -1415,6 +1460,14 @@ int main(int argc, char** argv) {
     if (r.pass && c.expect_late_newest && r.late_newest == 0) {
       r.pass = false;
       r.why = "set k was never late";
+    }
+    if (r.pass && c.expect_short_period && r.short_periods == 0) {
+      r.pass = false;
+      r.why = "no period ran one pass fewer";
+    }
+    if (r.pass && c.expect_full_late_period && r.full_late_periods == 0) {
+      r.pass = false;
+      r.why = "no period of one or two passes had a late newest block";
     }
     if (r.pass && c.expect_early_load && r.early_loads == 0) {
       r.pass = false;
