@@ -208,11 +208,24 @@ void lanes_traffic(Result& r, const RunOptions& o, const LaneSetup& s, uint64_t 
   if (!wait_deskew_lock(b, 8 * kFrame)) return;
   r.check(b.deskew->status().locked, "%s: the design locked, the model did not", what);
   // The receive aligner confirms the FAS of the second frame after the deskew lock
-  // and locks the multiframe on the third
-  run_frames(b, 6);
-  check_deskew_regs(r, b, what, skew_slack);
-  const uint32_t status = b.read(DSN_REG_STATUS);
+  // and locks the multiframe on the third. A FAS or MFAS hit by line errors puts
+  // the lock a frame or more later (six frames at BER 4.5e-3 with seed 1), so we
+  // wait for it, and the model must be locked too.
+  const uint64_t deskew_locked_at = b.cycle();
+  uint32_t status = 0;
+  b.run_until([&] { return ((status = b.read(DSN_REG_STATUS)) & kLocked) == kLocked; }, 12 * kFrame,
+              "in frame and multiframe lock");
   r.check((status & kLocked) == kLocked, "%s: STATUS 0x%02x, in frame and multiframe lock expected", what, status);
+  r.note("%s: in frame and multiframe lock %llu cycles after the deskew lock", what,
+         static_cast<unsigned long long>(b.cycle() - deskew_locked_at));
+  if (b.model) {
+    b.run(8);
+    const dsn::RxStatus model = b.model->status();
+    r.check(model.in_frame && model.mf_locked, "%s: the design locked, the model is in frame %d, multiframe lock %d",
+            what, model.in_frame, model.mf_locked);
+  }
+  run_frames(b, 2);
+  check_deskew_regs(r, b, what, skew_slack);
   run_frames(b, frames);
   check_deskew_regs(r, b, what, skew_slack);
   finish_lanes(r, b, require_clean);
