@@ -96,7 +96,7 @@ module dsn_perf_monitor (
   // staircase part changes at s + T_SCHED + 16.
   localparam int unsigned PERIOD_DELAY = 11;
   localparam int unsigned FRAME_DELAY = 8;
-  localparam int unsigned PERIOD_WAIT = T_SCHED + 16 - 1 - PERIOD_DELAY;
+  localparam int unsigned PERIOD_WAIT = T_SCHED + 16 - 2 - PERIOD_DELAY;
   localparam int unsigned WAIT_W = $clog2(PERIOD_WAIT + 1);
   localparam int unsigned GUARD = PERIOD_DELAY - FRAME_DELAY;
   localparam int unsigned PERIOD_W = 16;
