@@ -592,15 +592,16 @@ in a lane just as an image of the FAS in one-lane mode, and the receive aligner
 cannot move off it, because it finds the FAS at a fixed bit offset of the words
 that the deskew unit joins. The receive aligner therefore keeps the count of
 `Alignment`_ as in one-lane mode, but when the count reaches 4 it sends the
-lanes away instead of leaving by itself. Every lane aligner that is in frame
-goes out of frame at the first mark of its held position that completes
-after the fourth failure has been counted, as after a fifth bad mark, and its
-search starts with the first bit after that mark. The deskew unit drops its
-lock with the lane OOF cause and raises ``DESKEW_LOST``, and that forces the
-receive aligner out of frame, which counts in ``OOF_EVENTS``. A lane that held
-its true mark confirms the same position one lane frame later, and a lane
-that held an image slips to the true mark, which follows within one lane
-frame. The deskew unit then starts again from step 1.
+lanes away instead of leaving by itself. It does the same when its 1,024th word
+0 without a pass arrives. Every lane aligner that is in frame goes out of frame
+at the first mark of its held position that completes after the fourth failure
+has been counted, or after that word 0 has arrived, as after a fifth bad mark,
+and its search starts with the first bit after that mark. The deskew unit drops
+its lock with the lane OOF cause and raises ``DESKEW_LOST``, and that forces
+the receive aligner out of frame, which counts in ``OOF_EVENTS``. A lane that
+held its true mark confirms the same position one lane frame later, and a lane
+that held an image slips to the true mark, which follows within one lane frame.
+The deskew unit then starts again from step 1.
 
 For example, when the four lanes are in frame at a skew of 10 words and the
 last word of physical lane 0 is at position 40, the start position is 105. Word 0 of the next frame is
@@ -660,14 +661,19 @@ the MFAS. An aligner in frame on such an image never sees a bad FAS. We
 therefore also leave a position whose frames do not decode, by counting the
 results of the decoding.
 
-* A decoded staircase block fails when 448 or more of the 510 components of
-  its row set are nonzero when it freezes, whether it is protected or not. It
-  passes otherwise.
+* A decoded staircase block gives a result only when the block before it is
+  decoded too or is the known-zero block of a chain start. It then fails when
+  448 or more of the 510 components of its row set are nonzero when it
+  freezes, whether it is protected or not, and passes otherwise.
 * An RS frame fails when all four of its rows were decoded and all 64 of
   their codewords are uncorrectable. It passes when all four rows were
   decoded and at least one codeword is not uncorrectable.
-* Blocks that are not decoded and frames with a row that was not decoded
-  neither fail nor pass.
+* Blocks that are not decoded, decoded blocks that follow a block that is not
+  decoded, and frames with a row that was not decoded neither fail nor pass.
+
+For example, when the line stops long enough inside every other block that
+those blocks are not complete F_LEAD cycles before their first words depart,
+they are not decoded, and the decoded blocks between them give no result.
 
 The aligner counts failures in a row, and a pass sets the count back to 0. The
 count is 0 while the aligner is out of frame, and every flush sets it back to
@@ -682,27 +688,60 @@ and confirmed one frame later, and the new position flushes the window. If the
 search confirms the held position again instead, OOF ends with no flush and
 the count starts again.
 
+A position can also give no result at all, for example an image whose MFAS
+byte never completes the multiframe lock, or whose mode byte ties the vote at
+every boundary. The aligner therefore also counts the word 0s of the held
+position that arrive in frame after the confirming FAS. A pass sets this
+count back to 0, and it is 0 while the aligner is out of frame, so a receive
+reset or a new position starts it again from the confirming FAS. A flush by a
+lost multiframe lock keeps the position and does not set it back, because an
+image whose MFAS byte misses five times before every boundary would otherwise
+hold the receiver. When the 1,024th such word 0 arrives, the aligner goes out
+of frame at that word 0, exactly as after the fourth failure, and the failure
+count and this count both start again.
+
 The result of a block is counted at most 32 cycles after the block freezes,
 and the result of an RS frame at most 600 cycles after the arrival of the last
 word of its row 3. The aligner goes out of frame at the first word 0 of the
 held position that arrives after the fourth failure has been counted. A word 0
 that arrives within these bounds may or may not be the one, so a model can
-place the frame start only that far. In four-lane mode the aligner does not
-leave by itself, and the lane aligners act instead (see `Four-lane line`_).
+place the frame start only that far. In the same way a pass may be counted
+before or after a word 0 that arrives within its bound. In four-lane mode the
+aligner does not leave by itself, and the lane aligners act instead (see
+`Four-lane line`_).
 
 We chose 4 with the reference model at a pre-FEC BER of 4.5 × 10\ :sup:`-3`.
-There a block freezes with almost every component of its row set zero once
-the decoding has caught up. Only the first decoded block after a lock or a
-flush fails, because the column half of its components holds the errors of a
-block that is never decoded, and the next block is far below 448. On bits
-that are not the far end's frames, random decodes still bring a few percent
-of the row components to zero, which is why a block fails at 448 and not only
-when every row is nonzero. The RS code is weaker, and at the operating point
-about half the codewords of true data can be uncorrectable, so an RS frame
-fails only when all 64 are. A codeword of random bytes is uncorrectable with
-a probability close to 1. Note that nothing is decoded while the receive mode is unknown
+There a block freezes with almost every component of its row set zero once the
+decoding has caught up. The first decoded block after a lock or a flush would
+fail, because the column half of its components holds the errors of a block
+that is never decoded, and so would a decoded block after a block that a line
+stop left undecoded (455 to 481 nonzero components). Such a block gives no
+result, and the next block is far below 448. On bits that are not the far
+end's frames, random decodes still bring a few percent of the row components
+to zero, which is why a block fails at 448 and not only when every row is
+nonzero. The RS code is weaker, and at the operating point about half the
+codewords of true data can be uncorrectable, so an RS frame fails only when
+all 64 are. A codeword of random bytes is uncorrectable with a probability
+close to 1. Note that nothing is decoded while the receive mode is unknown
 (see `Modes`_), so after a lock by vote on an image the count starts at the
 first multiframe boundary.
+
+We chose 1,024 frames for the watchdog because it must exceed the longest time
+without a pass on true data. After the confirming FAS (frame 1) the multiframe
+lock completes in frame 2, or a frame or two later for every MFAS byte that an
+error changes (about one frame in 28 at the operating point). The mode becomes
+known at most 255 frames after the frame that completes the lock, the longest
+case being a lock completed in a frame with MFAS 0, which ties with no votes
+and waits for the next boundary. In staircase mode the first block that gives
+a result is then block 2 of the multiframe, which starts in frame 3 and
+freezes within 2,560 words of its first word, so its pass is counted before
+word 0 of frame 15. In RS mode the first frame gives one. A lost multiframe
+lock adds the 5 frames of its mismatches, because its flush does not restart
+the watchdog. That makes 2 + 255 + 15 + 5 = 277 frames, under 300 with a few
+MFAS errors, and 1,024 leaves more than three times that. Note that a line
+that stops so often that no decoded block follows a decoded block (as in the
+example above) gives no result at all, so the watchdog leaves such a position
+every 1,024 frames.
 
 Modes
 ~~~~~
@@ -1430,9 +1469,15 @@ Requests that meet
    * - ``TX_RESET`` and ``RX_RESET`` written together
      - Both datapaths are reset
    * - The frame start at which the aligner leaves a position that does not
-       decode brings the fifth bad FAS
+       decode (by the failures or by the watchdog) brings the fifth bad FAS
      - One entry into OOF, and the search starts with the first bit after
        that FAS
+   * - The fourth failure and the watchdog's 1,024th word 0 at one frame
+       start
+     - One entry into OOF
+   * - A pass and the watchdog's 1,024th word 0 near one frame start
+     - Free within the bound of the pass. Counted first, the pass keeps the
+       aligner in frame.
    * - Results of a staircase block and an RS frame counted in one cycle,
        which can happen only around a mode switch
      - They count as one result, which fails only when both fail
