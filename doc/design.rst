@@ -97,6 +97,9 @@ The aligner counts decode results to leave a position whose frames do not
 decode. ``dsn_sched_flags`` already counts the nonzero row components of
 every block whose flags it takes, so it gives a result for each first request
 of a decoded block one stage after the count, failed at 448 rows or more.
+It keeps a decoded bit for each tag beside the settled bit, and a block gives
+no result unless the tag before it holds the previous block number with that
+bit set, or the block starts a chain.
 ``dsn_rx_rs_stage`` follows the row flags of each frame and gives a result
 after row 3 when rows 0 to 3 of that frame were all decoded. The top joins
 the two, and the aligner takes them into flops and counts failures while it

@@ -5,9 +5,10 @@
 // row set is all zero. That is decided in the last stage, where the block before it has
 // always settled or not, because requests come in block order. A line stop since the block's
 // first word takes the protection away, and a revoke request clears the flags of a block
-// that was already sent, which then stays settled only if its rows were clean. Every first
-// request of a decoded block also gives the aligner a result, failed when most of its rows
-// are nonzero, whatever its protection.
+// that was already sent, which then stays settled only if its rows were clean. A first
+// request of a decoded block whose predecessor was decoded too, or is a chain start, also
+// gives the aligner a result, failed when most of its rows are nonzero, whatever its
+// protection.
 module dsn_sched_flags #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t,
@@ -124,15 +125,19 @@ module dsn_sched_flags #(
   // Stage 3: protection and the pulse
   logic [TAGS-1:0]              settled_q;
   logic [TAGS-1:0]              clean_q;
+  logic [TAGS-1:0]              was_decoded_q;
   logic [TAGS-1:0][BLOCK_W-1:0] settled_block_q;
   tag_t                         previous_tag;
+  logic                         previous_here;
   logic                         after_settled;
+  logic                         after_decoded;
   logic                         protect;
   logic [     9:0]              total;
 
   assign previous_tag = count_tag_q - tag_t'(32'd1);
-  assign after_settled = count_chain_q || (settled_q[previous_tag]
-      && settled_block_q[previous_tag] == count_block_q - BLOCK_W'(32'd1));
+  assign previous_here = settled_block_q[previous_tag] == count_block_q - BLOCK_W'(32'd1);
+  assign after_settled = count_chain_q || (settled_q[previous_tag] && previous_here);
+  assign after_decoded = count_chain_q || (was_decoded_q[previous_tag] && previous_here);
   assign protect = count_decoded_q && after_settled && !count_stopped_q && !count_revoke_q;
 
   always_comb begin
@@ -148,6 +153,7 @@ module dsn_sched_flags #(
       uncorr_rows_o <= '0;
       settled_q     <= '0;
       clean_q       <= '0;
+      was_decoded_q <= '0;
     end else begin
       flags_o.valid           <= count_valid_q;
       flags_o.block           <= count_tag_q;
@@ -157,8 +163,9 @@ module dsn_sched_flags #(
       if (count_valid_q && count_revoke_q) begin
         settled_q[count_tag_q] <= clean_q[count_tag_q];
       end else if (count_valid_q) begin
-        settled_q[count_tag_q] <= protect || (count_decoded_q && count_clean_q);
-        clean_q[count_tag_q]   <= count_decoded_q && count_clean_q;
+        settled_q[count_tag_q]     <= protect || (count_decoded_q && count_clean_q);
+        clean_q[count_tag_q]       <= count_decoded_q && count_clean_q;
+        was_decoded_q[count_tag_q] <= count_decoded_q;
       end
     end
   end
@@ -169,7 +176,8 @@ module dsn_sched_flags #(
     end
   end
 
-  // Stage 4: block result for the aligner
+  // Stage 4: block result for the aligner. A block after an undecoded one gives none, because
+  // the errors left in its column half would fail it on true data.
   logic       result_valid_q;
   logic [9:0] result_rows_q;
 
@@ -179,7 +187,7 @@ module dsn_sched_flags #(
       result_valid_o  <= 1'b0;
       result_failed_o <= 1'b0;
     end else begin
-      result_valid_q  <= count_valid_q && count_decoded_q && !count_revoke_q;
+      result_valid_q  <= count_valid_q && count_decoded_q && !count_revoke_q && after_decoded;
       result_valid_o  <= result_valid_q;
       result_failed_o <= result_valid_q && result_rows_q >= 10'(FAIL_ROWS);
     end
@@ -202,6 +210,11 @@ module dsn_sched_flags #(
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid_q && (count_stopped_q || count_revoke_q) |=> !flags_o.protected_block
       && flags_o.bad_row == '0 && uncorr_rows_o == '0);
+
+  // A result needs a decoded predecessor or a chain start
+  result_after_decoded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q && !after_decoded |=> !result_valid_q);
 
   result_failed_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) result_failed_o |-> result_valid_o);
