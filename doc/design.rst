@@ -112,6 +112,12 @@ four-lane mode the aligner instead sends a pulse to the four lane aligners,
 which do the same at their next mark, and the deskew unit's drop on the lane
 OOF brings the aligner out of frame.
 
+Beside the failures the aligner counts the word 0s of the held position in an
+11-bit watchdog, which a pass and every cycle out of frame clear but a lost
+multiframe lock does not. A registered bit marks the count of 1,023, so the
+1,024th word 0 only adds one flop term to the leave condition. The count
+stops at 1,024, which sends the lanes away once in four-lane mode.
+
 Lane aligner
 ~~~~~~~~~~~~
 

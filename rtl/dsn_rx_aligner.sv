@@ -3,9 +3,9 @@
 // valid line word into a frame-aligned word, descramble it and tag it with its window
 // address, frame position, multiframe index and mode. A new frame position or a lost
 // multiframe lock sends a flush pulse along with the first word that follows it. We also
-// count decode results in frame, and four failed ones in a row take us out of frame at the
-// next held FAS, with the search resumed just after it (in four-lane mode the lane aligners
-// leave instead).
+// count decode results in frame, and four failed ones in a row, or 1,024 frames with no pass,
+// take us out of frame at the next held FAS, with the search resumed just after it (in
+// four-lane mode the lane aligners leave instead).
 module dsn_rx_aligner
   import dsn_fec_pkg::*;
 #(
@@ -30,7 +30,7 @@ module dsn_rx_aligner
     // Results of decoded staircase blocks and RS frames
     input  logic                  result_valid_i,
     input  logic                  result_failed_i,
-    // Four failures in a row in four-lane mode, the lane aligners leave their marks
+    // Four failures in a row, or the watchdog, in four-lane mode: the lanes leave their marks
     output logic                  leave_lanes_o,
     output rx_word_t              word_o,
     // word_o.valid two cycles ahead
@@ -54,6 +54,8 @@ module dsn_rx_aligner
   localparam int unsigned MF_MISSES = 5;
   localparam int unsigned LEAVE_FAILURES = 4;
   localparam int unsigned FAILURE_W = $clog2(LEAVE_FAILURES + 1);
+  localparam int unsigned WATCH_FRAMES = 1024;
+  localparam int unsigned WATCH_W = $clog2(WATCH_FRAMES + 1);
   localparam int unsigned VOTE_W = 8;
   localparam int unsigned MODE_VOTE_BITS = 4;
   localparam int unsigned LOF_COUNT_W = $clog2(LOF_WORDS + 1);
@@ -190,6 +192,10 @@ module dsn_rx_aligner
   logic                 result_valid;
   logic                 result_failed;
   logic [FAILURE_W-1:0] failures;
+  logic [  WATCH_W-1:0] watch_frames;
+  logic                 watch_due;
+  logic                 frame_edge;
+  logic                 pass;
   logic                 leave;
   logic                 lost;
 
@@ -204,8 +210,10 @@ module dsn_rx_aligner
   end
 
   // We leave at the match of the held FAS, which is the window of word 0
-  assign leave = !four_lane_i && failures == FAILURE_W'(LEAVE_FAILURES) && match_valid
-      && in_frame && this_index == '0;
+  assign frame_edge = match_valid && in_frame && this_index == '0;
+  assign pass = result_valid && !result_failed;
+  assign leave = !four_lane_i && frame_edge
+      && (failures == FAILURE_W'(LEAVE_FAILURES) || watch_due);
 
   assign any_match = |match;
   assign lowest_match = lowest_set(match);
@@ -564,18 +572,38 @@ module dsn_rx_aligner
   // frame set the count back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failures      <= '0;
+      failures <= '0;
+    end else if (!in_frame || lost || pass) begin
+      failures <= '0;
+    end else if (result_valid && failures != FAILURE_W'(LEAVE_FAILURES)) begin
+      failures <= failures + 1'b1;
+    end
+  end
+
+  // Watchdog: held word 0s since the confirming one or the last pass. A lost lock keeps the
+  // count, because an image can lose the lock at every multiframe and never give a result.
+  // The count stops at its end, so the lanes are sent away once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_frames <= '0;
+      watch_due    <= 1'b0;
+    end else if (!in_frame || pass) begin
+      watch_frames <= '0;
+      watch_due    <= 1'b0;
+    end else if (frame_edge && watch_frames != WATCH_W'(WATCH_FRAMES)) begin
+      watch_frames <= watch_frames + 1'b1;
+      watch_due    <= watch_frames == WATCH_W'(WATCH_FRAMES - 2);
+    end
+  end
+
+  // Lanes sent away in four-lane mode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       leave_lanes_o <= 1'b0;
     end else begin
-      leave_lanes_o <= 1'b0;
-      if (!in_frame || lost) begin
-        failures <= '0;
-      end else if (result_valid && !result_failed) begin
-        failures <= '0;
-      end else if (result_valid && failures != FAILURE_W'(LEAVE_FAILURES)) begin
-        failures <= failures + 1'b1;
-        leave_lanes_o <= four_lane_i && failures == FAILURE_W'(LEAVE_FAILURES - 1);
-      end
+      leave_lanes_o <= four_lane_i && ((in_frame && !lost && result_valid && result_failed
+          && failures == FAILURE_W'(LEAVE_FAILURES - 1)) || (frame_edge && watch_due
+          && failures != FAILURE_W'(LEAVE_FAILURES)));
     end
   end
 
@@ -706,6 +734,27 @@ module dsn_rx_aligner
 
   a_no_count_out_of_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(in_frame) |-> failures == '0);
+
+  a_watch_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(watch_frames) <= WATCH_FRAMES);
+
+  a_watch_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_due == (32'(watch_frames) == WATCH_FRAMES - 1));
+
+  a_no_watch_out_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(in_frame) |-> watch_frames == '0);
+
+  // A lost lock alone does not restart the watchdog
+  a_watch_kept_on_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost && in_frame && !pass && !frame_edge |=> !in_frame || watch_frames == $past(
+      watch_frames
+  ));
+
+  a_watch_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_edge && watch_due && !four_lane_i |-> leave);
 
   a_lanes_leave_four_lane :
   assert property (@(posedge clk) disable iff (!rst_n) leave_lanes_o |-> four_lane_i);
