@@ -97,6 +97,9 @@ The aligner counts decode results to leave a position whose frames do not
 decode. ``dsn_sched_flags`` already counts the nonzero row components of
 every block whose flags it takes, so it gives a result for each first request
 of a decoded block one stage after the count, failed at 448 rows or more.
+It keeps a decoded bit for each tag beside the settled bit, and a block gives
+no result unless the tag before it holds the previous block number with that
+bit set, or the block starts a chain.
 ``dsn_rx_rs_stage`` follows the row flags of each frame and gives a result
 after row 3 when rows 0 to 3 of that frame were all decoded. The top joins
 the two, and the aligner takes them into flops and counts failures while it
@@ -108,6 +111,12 @@ apart, so the search starts exactly one bit after the FAS start. In
 four-lane mode the aligner instead sends a pulse to the four lane aligners,
 which do the same at their next mark, and the deskew unit's drop on the lane
 OOF brings the aligner out of frame.
+
+Beside the failures the aligner counts the word 0s of the held position in an
+11-bit watchdog, which a pass and every cycle out of frame clear but a lost
+multiframe lock does not. A registered bit marks the count of 1,023, so the
+1,024th word 0 only adds one flop term to the leave condition. The count
+stops at 1,024, which sends the lanes away once in four-lane mode.
 
 Lane aligner
 ~~~~~~~~~~~~
