@@ -248,6 +248,16 @@ The RS decoder finishes every row whose last word arrived before a flush.
 Only the row in mid-arrival is dropped, because its words after the flush
 belong to another stream.
 
+The deframer keeps the RS results of the last 16 frames and finds them by a
+frame tag, not by the MFAS. The RS decoder counts the frame starts that
+arrive, and the deframer counts those that depart. Every stored word departs
+once and in order, so both counts give a frame the same tag. With the MFAS as
+the key, a new stream after a flush could give a decoded frame the place of an
+older frame that is still departing. For example, a decoded frame of the new
+stream with MFAS 36 would take the place of an old frame with MFAS 100 (both
+are 4 mod 16), and the old frame's words would leave without their
+uncorrectable flags.
+
 Flip landing
 ------------
 

@@ -270,6 +270,9 @@ package dsn_fec_pkg;
 
   localparam int unsigned WORD_INDEX_W = $clog2(FRAME_WORDS);
   localparam int unsigned FRAME_INDEX_W = $clog2(MF_FRAMES);
+  // Count of frame starts into the window, mod 256. Unlike the MFAS it never repeats within
+  // the window when a realignment or a far-end restart starts a new MFAS sequence.
+  localparam int unsigned FRAME_TAG_W = 8;
   localparam int unsigned BLOCK_ROW_W = 9;
 
   // Frame alignment word, row 0 bytes 0 to 5
@@ -465,6 +468,7 @@ package dsn_fec_pkg;
   typedef struct packed {
     logic                     valid;
     logic [FRAME_INDEX_W-1:0] frame_index;
+    logic [FRAME_TAG_W-1:0]   frame_tag;
     logic [1:0]               frame_row;
     logic                     decoded;
     logic [15:0]              uncorrectable;

@@ -256,6 +256,7 @@ module dsn_rs_correct #(
           failed += CODEWORD_COUNT_W'(bank.uncorrectable[lane]);
         end
         row_flag_o.frame_index   <= bank.info.frame_index;
+        row_flag_o.frame_tag     <= bank.info.frame_tag;
         row_flag_o.frame_row     <= bank.info.frame_row;
         row_flag_o.uncorrectable <= bank.uncorrectable;
         corrected_bytes_o        <= corrected;

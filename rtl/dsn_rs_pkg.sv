@@ -40,6 +40,7 @@ package dsn_rs_pkg;
   typedef struct packed {
     logic [WIN_ADDR_W-1:0]    base_addr;
     logic [FRAME_INDEX_W-1:0] frame_index;
+    logic [FRAME_TAG_W-1:0]   frame_tag;
     logic [FRAME_ROW_W-1:0]   frame_row;
   } rs_row_info_t;
 

@@ -63,20 +63,25 @@ module dsn_rs_syndrome #(
   logic      [ WORD_INDEX_W-1:0] last_index;
   logic                          last_seen;
   logic      [ WORD_INDEX_W-1:0] next_index;
+  logic      [  FRAME_TAG_W-1:0] arrived_frames;
 
   assign next_index = (last_index == WORD_INDEX_W'(FRAME_WORDS - 1)) ? '0 : last_index + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_q   <= 1'b0;
-      last_seen    <= 1'b0;
-      last_index   <= '0;
-      boundary_q   <= '0;
-      decodable_q  <= 1'b0;
-      contiguous_q <= 1'b0;
+      in_valid_q     <= 1'b0;
+      last_seen      <= 1'b0;
+      last_index     <= '0;
+      boundary_q     <= '0;
+      decodable_q    <= 1'b0;
+      contiguous_q   <= 1'b0;
+      arrived_frames <= '0;
     end else begin
       in_valid_q <= in_i.valid;
       if (in_i.valid) begin
+        // The deframer counts the same frame starts as they depart, and a row's flags are
+        // looked up by this count, so it must see every valid word that the window stores
+        if (in_i.word_index == '0) arrived_frames <= arrived_frames + 1'b1;
         last_seen    <= 1'b1;
         last_index   <= in_i.word_index;
         boundary_q   <= decode_boundary(in_i.word_index);
@@ -176,6 +181,7 @@ module dsn_rs_syndrome #(
       raw_shift            <= QUARTER_W'(SYMBOLS_PER_WORD - 1) - boundary_q.end_quarter;
       raw_info.base_addr   <= row_base_addr;
       raw_info.frame_index <= frame_index_q;
+      raw_info.frame_tag   <= arrived_frames;
       raw_info.frame_row   <= boundary_q.end_row;
     end
   end

@@ -19,7 +19,10 @@ module dsn_rx_deframer
     // verilator lint_on SYNCASYNCNET
     input  dep_word_t                  dep_i,
     input  blk_flags_t                 sc_flags_i,
+    // RS rows are kept by frame tag, so the MFAS of the flags is not used
+    // verilator lint_off UNUSEDSIGNAL
     input  rs_row_flag_t               rs_flags_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                       tvalid_o,
     output logic         [ WORD_W-1:0] tdata_o,
     output logic                       tlast_o,
@@ -178,6 +181,18 @@ module dsn_rx_deframer
     s1_rotated <= rotate_to_client(dep_i.data, lookup_map.frame_row);
   end
 
+  // Frame starts that departed, the RS decoder's frame tag of the word in stage 1. Every
+  // word that arrives departs once and in order, so this matches the count at arrival.
+  logic [FRAME_TAG_W-1:0] departed_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      departed_frames <= '0;
+    end else if (dep_i.valid && dep_i.word_index == '0) begin
+      departed_frames <= departed_frames + 1'b1;
+    end
+  end
+
   // Stage 2: frame state and byte gathering
   logic                          frame_active;
   logic      [ WORD_INDEX_W-1:0] frame_expect;
@@ -254,6 +269,7 @@ module dsn_rx_deframer
   logic      [       WORD_W-1:0] s2_data;
   logic      [     CLIENT_W-1:0] s2_client;
   logic      [FRAME_INDEX_W-1:0] s2_frame;
+  logic      [  FRAME_TAG_W-1:0] s2_frame_tag;
   fec_mode_e                     s2_mode;
   logic                          s2_early;
   logic                          s2_bad;
@@ -264,21 +280,23 @@ module dsn_rx_deframer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid  <= 1'b0;
-      s2_client <= '0;
-      s2_frame  <= '0;
-      s2_mode   <= MODE_STAIRCASE;
-      s2_early  <= 1'b0;
-      s2_bad    <= 1'b0;
-      s2_last   <= 1'b0;
+      s2_valid     <= 1'b0;
+      s2_client    <= '0;
+      s2_frame     <= '0;
+      s2_frame_tag <= '0;
+      s2_mode      <= MODE_STAIRCASE;
+      s2_early     <= 1'b0;
+      s2_bad       <= 1'b0;
+      s2_last      <= 1'b0;
     end else begin
-      s2_valid  <= emit;
-      s2_client <= s1_map.client;
-      s2_frame  <= start_frame ? s1_frame : frame_index;
-      s2_mode   <= start_frame ? s1_mode : frame_mode;
-      s2_early  <= client_early;
-      s2_bad    <= bad_now;
-      s2_last   <= (CLIENT_W + 1)'(s1_map.client) + 1'b1 == count_now;
+      s2_valid     <= emit;
+      s2_client    <= s1_map.client;
+      s2_frame     <= start_frame ? s1_frame : frame_index;
+      s2_frame_tag <= departed_frames;
+      s2_mode      <= start_frame ? s1_mode : frame_mode;
+      s2_early     <= client_early;
+      s2_bad       <= bad_now;
+      s2_last      <= (CLIENT_W + 1)'(s1_map.client) + 1'b1 == count_now;
     end
   end
 
@@ -287,38 +305,38 @@ module dsn_rx_deframer
   end
 
   // Stage 4: slots and frame start row
-  logic                            s3_valid;
-  logic        [       WORD_W-1:0] s3_data;
-  logic        [     CLIENT_W-1:0] s3_client;
-  logic        [FRAME_INDEX_W-1:0] s3_frame;
-  fec_mode_e                       s3_mode;
-  logic                            s3_early;
-  logic                            s3_bad;
-  logic                            s3_last;
-  client_map_t                     s3_slots;
-  frame_map_t                      s3_start;
+  logic                          s3_valid;
+  logic        [     WORD_W-1:0] s3_data;
+  logic        [   CLIENT_W-1:0] s3_client;
+  logic        [FRAME_TAG_W-1:0] s3_frame_tag;
+  fec_mode_e                     s3_mode;
+  logic                          s3_early;
+  logic                          s3_bad;
+  logic                          s3_last;
+  client_map_t                   s3_slots;
+  frame_map_t                    s3_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid  <= 1'b0;
-      s3_client <= '0;
-      s3_frame  <= '0;
-      s3_mode   <= MODE_STAIRCASE;
-      s3_early  <= 1'b0;
-      s3_bad    <= 1'b0;
-      s3_last   <= 1'b0;
-      s3_slots  <= '0;
-      s3_start  <= '0;
+      s3_valid     <= 1'b0;
+      s3_client    <= '0;
+      s3_frame_tag <= '0;
+      s3_mode      <= MODE_STAIRCASE;
+      s3_early     <= 1'b0;
+      s3_bad       <= 1'b0;
+      s3_last      <= 1'b0;
+      s3_slots     <= '0;
+      s3_start     <= '0;
     end else begin
-      s3_valid  <= s2_valid;
-      s3_client <= s2_client;
-      s3_frame  <= s2_frame;
-      s3_mode   <= s2_mode;
-      s3_early  <= s2_early;
-      s3_bad    <= s2_bad;
-      s3_last   <= s2_last;
-      s3_slots  <= (32'(s2_client) < PAYLOAD_WORDS) ? CLIENT_MAP[s2_client] : '0;
-      s3_start  <= (32'(s2_frame) < MF_FRAMES) ? FRAME_MAP[s2_frame] : '0;
+      s3_valid     <= s2_valid;
+      s3_client    <= s2_client;
+      s3_frame_tag <= s2_frame_tag;
+      s3_mode      <= s2_mode;
+      s3_early     <= s2_early;
+      s3_bad       <= s2_bad;
+      s3_last      <= s2_last;
+      s3_slots     <= (32'(s2_client) < PAYLOAD_WORDS) ? CLIENT_MAP[s2_client] : '0;
+      s3_start     <= (32'(s2_frame) < MF_FRAMES) ? FRAME_MAP[s2_frame] : '0;
     end
   end
 
@@ -327,23 +345,23 @@ module dsn_rx_deframer
   end
 
   // Stage 5: block tag and row of each slot
-  logic                                           s4_valid;
-  logic      [       WORD_W-1:0]                  s4_data;
-  logic                                           s4_first;
-  logic      [FRAME_INDEX_W-1:0]                  s4_frame;
-  fec_mode_e                                      s4_mode;
-  logic                                           s4_early;
-  logic                                           s4_bad;
-  logic                                           s4_last;
-  logic      [    MAX_SLOTS-1:0]                  s4_used;
-  logic      [    MAX_SLOTS-1:0][BLOCK_TAG_W-1:0] s4_tag;
-  logic      [    MAX_SLOTS-1:0][BLOCK_ROW_W-1:0] s4_row;
-  logic      [  FRAME_ROW_W-1:0]                  s4_first_row;
-  logic      [  FRAME_ROW_W-1:0]                  s4_last_row;
+  logic                                         s4_valid;
+  logic      [     WORD_W-1:0]                  s4_data;
+  logic                                         s4_first;
+  logic      [FRAME_TAG_W-1:0]                  s4_frame_tag;
+  fec_mode_e                                    s4_mode;
+  logic                                         s4_early;
+  logic                                         s4_bad;
+  logic                                         s4_last;
+  logic      [  MAX_SLOTS-1:0]                  s4_used;
+  logic      [  MAX_SLOTS-1:0][BLOCK_TAG_W-1:0] s4_tag;
+  logic      [  MAX_SLOTS-1:0][BLOCK_ROW_W-1:0] s4_row;
+  logic      [FRAME_ROW_W-1:0]                  s4_first_row;
+  logic      [FRAME_ROW_W-1:0]                  s4_last_row;
 
-  logic      [    MAX_SLOTS-1:0][BLOCK_TAG_W-1:0] slot_tag;
-  logic      [    MAX_SLOTS-1:0][BLOCK_ROW_W-1:0] slot_row;
-  logic      [  FRAME_ROW_W-1:0]                  last_slot_row;
+  logic      [  MAX_SLOTS-1:0][BLOCK_TAG_W-1:0] slot_tag;
+  logic      [  MAX_SLOTS-1:0][BLOCK_ROW_W-1:0] slot_row;
+  logic      [FRAME_ROW_W-1:0]                  last_slot_row;
 
   always_comb begin
     for (int j = 0; j < int'(MAX_SLOTS); j++) begin
@@ -366,7 +384,7 @@ module dsn_rx_deframer
     if (!rst_n) begin
       s4_valid     <= 1'b0;
       s4_first     <= 1'b0;
-      s4_frame     <= '0;
+      s4_frame_tag <= '0;
       s4_mode      <= MODE_STAIRCASE;
       s4_early     <= 1'b0;
       s4_bad       <= 1'b0;
@@ -377,13 +395,13 @@ module dsn_rx_deframer
       s4_first_row <= '0;
       s4_last_row  <= '0;
     end else begin
-      s4_valid <= s3_valid;
-      s4_first <= s3_client == '0;
-      s4_frame <= s3_frame;
-      s4_mode  <= s3_mode;
-      s4_early <= s3_early;
-      s4_bad   <= s3_bad;
-      s4_last  <= s3_last;
+      s4_valid     <= s3_valid;
+      s4_first     <= s3_client == '0;
+      s4_frame_tag <= s3_frame_tag;
+      s4_mode      <= s3_mode;
+      s4_early     <= s3_early;
+      s4_bad       <= s3_bad;
+      s4_last      <= s3_last;
       for (int j = 0; j < int'(MAX_SLOTS); j++) begin
         s4_used[j] <= j < int'(s3_slots.slots);
       end
@@ -419,12 +437,14 @@ module dsn_rx_deframer
     end
   end
 
-  // RS results by frame and frame row
+  // RS results by frame tag and frame row. The MFAS would not do as the key, because the
+  // frames of a new MFAS sequence after a flush can take the places of frames that are
+  // still in the window.
   typedef struct packed {
-    logic                     known;
-    logic [FRAME_INDEX_W-1:0] frame_index;
-    logic                     decoded;
-    logic                     uncorrectable;
+    logic                   known;
+    logic [FRAME_TAG_W-1:0] frame_tag;
+    logic                   decoded;
+    logic                   uncorrectable;
   } rs_entry_t;
 
   rs_entry_t [RS_FRAMES-1:0][FRAME_ROWS-1:0] rs_rows;
@@ -433,9 +453,9 @@ module dsn_rx_deframer
     if (!rst_n) begin
       rs_rows <= '0;
     end else if (rs_flags_i.valid) begin
-      rs_rows[rs_flags_i.frame_index[RS_FRAME_W-1:0]][rs_flags_i.frame_row] <= '{
+      rs_rows[rs_flags_i.frame_tag[RS_FRAME_W-1:0]][rs_flags_i.frame_row] <= '{
           known: 1'b1,
-          frame_index: rs_flags_i.frame_index,
+          frame_tag: rs_flags_i.frame_tag,
           decoded: rs_flags_i.decoded,
           uncorrectable: |rs_flags_i.uncorrectable
       };
@@ -467,12 +487,13 @@ module dsn_rx_deframer
     end
   end
 
-  assign rs_first = rs_rows[s4_frame[RS_FRAME_W-1:0]][s4_first_row];
-  assign rs_last = rs_rows[s4_frame[RS_FRAME_W-1:0]][s4_last_row];
-  assign rs_unprotected = !(rs_first.known && rs_first.frame_index == s4_frame && rs_first.decoded)
-      || !(rs_last.known && rs_last.frame_index == s4_frame && rs_last.decoded);
-  assign rs_uncorrectable = (rs_first.known && rs_first.frame_index == s4_frame
-      && rs_first.uncorrectable) || (rs_last.known && rs_last.frame_index == s4_frame
+  assign rs_first = rs_rows[s4_frame_tag[RS_FRAME_W-1:0]][s4_first_row];
+  assign rs_last = rs_rows[s4_frame_tag[RS_FRAME_W-1:0]][s4_last_row];
+  assign rs_unprotected = !(rs_first.known && rs_first.frame_tag == s4_frame_tag
+      && rs_first.decoded) || !(rs_last.known && rs_last.frame_tag == s4_frame_tag
+      && rs_last.decoded);
+  assign rs_uncorrectable = (rs_first.known && rs_first.frame_tag == s4_frame_tag
+      && rs_first.uncorrectable) || (rs_last.known && rs_last.frame_tag == s4_frame_tag
       && rs_last.uncorrectable);
 
   // Output
@@ -512,6 +533,16 @@ module dsn_rx_deframer
 
   a_tuser_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !tvalid_o |-> tuser_o == '0);
+
+  // A row flag must not take the entry of a frame that has still to depart. The tag
+  // difference wraps, and values of 128 and more are rows that come after their frame
+  // started to depart.
+  logic [FRAME_TAG_W-1:0] rs_tag_ahead;
+  assign rs_tag_ahead = rs_flags_i.frame_tag - departed_frames;
+
+  a_rs_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_flags_i.valid |->
+      32'(rs_tag_ahead) < RS_FRAMES - 1 || 32'(rs_tag_ahead) >= 128);
 
   a_slots_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> s3_slots.slots != '0);
