@@ -813,6 +813,7 @@ struct RxModel::Impl {
   // FRAME_CORR as it reads in `cycle`, which lies at most a few cycles past the
   // model's time
   uint32_t frame_corr_at(uint64_t cycle) const {
+    refuse_past(cycle);
     uint32_t staircase = staircase_part;
     uint32_t rs = rs_part;
     for (const Change& c : changes) {
@@ -824,10 +825,17 @@ struct RxModel::Impl {
   }
 
   bool degrade_at(uint64_t cycle) const {
+    refuse_past(cycle);
     bool degrade = signal_degrade;
     for (const Change& c : changes)
       if (c.cycle <= cycle && c.kind == Change::kDegrade) degrade = c.value != 0;
     return degrade;
+  }
+
+  // A change is dropped from the list once the model's time reaches it, so a cycle
+  // before that time could read a value it did not yet hold. Such a query is refused.
+  void refuse_past(uint64_t cycle) const {
+    if (cycle < now) throw std::logic_error("register value asked for a cycle before the receive model's time");
   }
 
   // Changes that show by `cycle` take effect, in the order they were made

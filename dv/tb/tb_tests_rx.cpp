@@ -1838,15 +1838,13 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
     uint32_t previous = 0;
     for (int i = 0; i < kReads; ++i) {
       b.run(first + 2 * i - std::min(first + 2 * i, b.cycle()));
+      // The setup phase is in this cycle, and the model is asked before the read
+      // moves its time past it
       const uint64_t cycle = b.cycle();
+      const uint32_t expected =
+          address == DSN_REG_FRAME_CORR ? b.model->frame_corr(cycle) : b.model->signal_degrade(cycle);
       uint32_t value = b.read(address);
-      uint32_t expected = 0;
-      if (address == DSN_REG_FRAME_CORR) {
-        expected = b.model->frame_corr(cycle);
-      } else {
-        value = (value & DSN_STATUS_SD_MASK) != 0;
-        expected = b.model->signal_degrade(cycle);
-      }
+      if (address != DSN_REG_FRAME_CORR) value = (value & DSN_STATUS_SD_MASK) != 0;
       ++reads;
       if (i > 0 && value != previous) ++(address == DSN_REG_FRAME_CORR ? corr_changes : sd_changes);
       previous = value;
