@@ -1829,10 +1829,13 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
   int skipped = 0;
   int period_parity = 0;
   int frame_parity = 0;
+  uint64_t sd_expected = 0;
   uint64_t reads = 0;
   uint64_t differ = 0;
-  uint64_t corr_changes = 0;
-  uint64_t sd_changes = 0;
+  // Changes seen, by the parity of the read offsets. Reads at even offsets test the
+  // change cycle itself, reads at odd offsets the cycle before it.
+  uint64_t corr_changes[2] = {0, 0};
+  uint64_t sd_changes[2] = {0, 0};
 
   auto read_window = [&](uint64_t first, uint32_t address, uint64_t mark) {
     uint32_t previous = 0;
@@ -1846,7 +1849,7 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
       uint32_t value = b.read(address);
       if (address != DSN_REG_FRAME_CORR) value = (value & DSN_STATUS_SD_MASK) != 0;
       ++reads;
-      if (i > 0 && value != previous) ++(address == DSN_REG_FRAME_CORR ? corr_changes : sd_changes);
+      if (i > 0 && value != previous) ++(address == DSN_REG_FRAME_CORR ? corr_changes : sd_changes)[first + 4 - mark];
       previous = value;
       if (value == expected) continue;
       if (differ++ < 16)
@@ -1865,6 +1868,16 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
     if (!have_frame && b.line.has_arrived(frame * dsn::kFrameBits)) {
       frame_start = b.line.arrival_of_bit(frame * dsn::kFrameBits);
       have_frame = true;
+
+      // A period spans about two frame times, so STATUS.SD tends to change at frame
+      // starts of one parity only. The offsets therefore alternate between the frame
+      // starts at which the model changes it, so that both cycles around a + 9 are
+      // read at a change.
+      const uint64_t mark = frame_start + 9;
+      if (b.cycle() + 4 <= mark) {
+        frame_parity = static_cast<int>(sd_expected % 2);
+        if (b.model->signal_degrade(mark) != b.model->signal_degrade(mark - 1)) ++sd_expected;
+      }
     }
 
     // Staircase part around s + T_SCHED + 16
@@ -1892,7 +1905,6 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
         ++skipped;
       } else if (b.cycle() == first) {
         read_window(first, DSN_REG_STATUS, mark);
-        frame_parity ^= 1;
         ++frames;
       }
       if (b.cycle() >= first) {
@@ -1904,14 +1916,22 @@ void test_frame_corr_cycle(Result& r, const RunOptions& o) {
   finish_loop(r, b, false);
 
   r.note("%d periods and %d frame starts read around their change cycles, %d windows skipped where they met; "
-         "%llu reads, %llu differ from the model; FRAME_CORR changed within %llu windows and STATUS.SD within %llu",
+         "%llu reads, %llu differ from the model; FRAME_CORR changed within %llu + %llu windows and STATUS.SD "
+         "within %llu + %llu (reads at even + odd offsets)",
          periods, frames, skipped, static_cast<unsigned long long>(reads), static_cast<unsigned long long>(differ),
-         static_cast<unsigned long long>(corr_changes), static_cast<unsigned long long>(sd_changes));
+         static_cast<unsigned long long>(corr_changes[0]), static_cast<unsigned long long>(corr_changes[1]),
+         static_cast<unsigned long long>(sd_changes[0]), static_cast<unsigned long long>(sd_changes[1]));
   r.check(frames >= kPeriods, "only %d frame starts read", frames);
-  // A window in which nothing changes tests no cycle, so most must see a change
-  r.check(corr_changes >= kPeriods / 2, "FRAME_CORR changed within only %llu of %d windows",
-          static_cast<unsigned long long>(corr_changes), periods);
-  r.check(sd_changes >= 2, "STATUS.SD changed within only %llu windows", static_cast<unsigned long long>(sd_changes));
+  // A window in which nothing changes tests no cycle, so most must see a change, and
+  // both the change cycle and the cycle before it must be read at a change
+  r.check(corr_changes[0] + corr_changes[1] >= kPeriods / 2, "FRAME_CORR changed within only %llu of %d windows",
+          static_cast<unsigned long long>(corr_changes[0] + corr_changes[1]), periods);
+  r.check(corr_changes[0] > 0 && corr_changes[1] > 0, "FRAME_CORR changed within %llu windows read at even offsets "
+          "and %llu at odd ones", static_cast<unsigned long long>(corr_changes[0]),
+          static_cast<unsigned long long>(corr_changes[1]));
+  r.check(sd_changes[0] > 0 && sd_changes[1] > 0, "STATUS.SD changed within %llu windows read at even offsets and "
+          "%llu at odd ones", static_cast<unsigned long long>(sd_changes[0]),
+          static_cast<unsigned long long>(sd_changes[1]));
   r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
