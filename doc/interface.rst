@@ -592,8 +592,8 @@ in a lane just as an image of the FAS in one-lane mode, and the receive aligner
 cannot move off it, because it finds the FAS at a fixed bit offset of the words
 that the deskew unit joins. The receive aligner therefore keeps the count of
 `Alignment`_ as in one-lane mode, but when the count reaches 4 it sends the
-lanes away instead of leaving by itself. It does the same when its 1,024th word
-0 without a pass arrives. Every lane aligner that is in frame goes out of frame
+lanes away instead of leaving by itself. It does the same when its watchdog
+reaches its 1,024th word 0. Every lane aligner that is in frame goes out of frame
 at the first mark of its held position that completes after the fourth failure
 has been counted, or after that word 0 has arrived, as after a fifth bad mark,
 and its search starts with the first bit after that mark. The deskew unit drops
@@ -688,11 +688,13 @@ and confirmed one frame later, and the new position flushes the window. If the
 search confirms the held position again instead, OOF ends with no flush and
 the count starts again.
 
-A position can also give no result at all, for example an image whose MFAS
+A position can also decode nothing at all, for example an image whose MFAS
 byte never completes the multiframe lock, or whose mode byte ties the vote at
-every boundary. The aligner therefore also counts the word 0s of the held
-position that arrive in frame after the confirming FAS. A pass sets this
-count back to 0, and it is 0 while the aligner is out of frame, so a receive
+every boundary. The aligner therefore also counts, in a watchdog, the word 0s
+of the held position that arrive in frame after the confirming FAS. Every
+decoded staircase block sets this count back to 0, whether it passes, fails
+or gives no result, and so does every RS frame whose four rows were all
+decoded. The count is 0 while the aligner is out of frame, so a receive
 reset or a new position starts it again from the confirming FAS. A flush by a
 lost multiframe lock keeps the position and does not set it back, because an
 image whose MFAS byte misses five times before every boundary would otherwise
@@ -705,8 +707,9 @@ and the result of an RS frame at most 600 cycles after the arrival of the last
 word of its row 3. The aligner goes out of frame at the first word 0 of the
 held position that arrives after the fourth failure has been counted. A word 0
 that arrives within these bounds may or may not be the one, so a model can
-place the frame start only that far. In the same way a pass may be counted
-before or after a word 0 that arrives within its bound. In four-lane mode the
+place the frame start only that far. In the same way a decoded block or
+frame may set the watchdog back before or after a word 0 that arrives within
+the bound of its result, which applies also to a block that gives no result. In four-lane mode the
 aligner does not leave by itself, and the lane aligners act instead (see
 `Four-lane line`_).
 
@@ -727,21 +730,21 @@ close to 1. Note that nothing is decoded while the receive mode is unknown
 first multiframe boundary.
 
 We chose 1,024 frames for the watchdog because it must exceed the longest time
-without a pass on true data. After the confirming FAS (frame 1) the multiframe
+without a decoded block or frame on true data. After the confirming FAS (frame 1) the multiframe
 lock completes in frame 2, or a frame or two later for every MFAS byte that an
 error changes (about one frame in 28 at the operating point). The mode becomes
 known at most 255 frames after the frame that completes the lock, the longest
 case being a lock completed in a frame with MFAS 0, which ties with no votes
-and waits for the next boundary. In staircase mode the first block that gives
-a result is then block 2 of the multiframe, which starts in frame 3 and
-freezes within 2,560 words of its first word, so its pass is counted before
-word 0 of frame 15. In RS mode the first frame gives one. A lost multiframe
+and waits for the next boundary. In staircase mode block 2 of the multiframe
+is decoded at the latest. It starts in frame 3 and freezes within 2,560 words
+of its first word, so it sets the watchdog back before word 0 of frame 15. In
+RS mode the first frame does. A lost multiframe
 lock adds the 5 frames of its mismatches, because its flush does not restart
 the watchdog. That makes 2 + 255 + 15 + 5 = 277 frames, under 300 with a few
-MFAS errors, and 1,024 leaves more than three times that. Note that a line
-that stops so often that no decoded block follows a decoded block (as in the
-example above) gives no result at all, so the watchdog leaves such a position
-every 1,024 frames.
+MFAS errors, and 1,024 leaves more than three times that. A line that stops
+inside every other block (as in the example above) gives no result at all, but
+its decoded blocks keep the watchdog from leaving the position. Note that an
+image on such a line is held too, because neither count then moves.
 
 Modes
 ~~~~~
@@ -1478,9 +1481,10 @@ Requests that meet
    * - The fourth failure and the watchdog's 1,024th word 0 at one frame
        start
      - One entry into OOF
-   * - A pass and the watchdog's 1,024th word 0 near one frame start
-     - Free within the bound of the pass. Counted first, the pass keeps the
-       aligner in frame.
+   * - A decoded block or frame and the watchdog's 1,024th word 0 near one
+       frame start
+     - Free within the bound of the block's or frame's result. Counted first,
+       the decoded block or frame keeps the aligner in frame.
    * - Results of a staircase block and an RS frame counted in one cycle,
        which can happen only around a mode switch
      - They count as one result, which fails only when both fail
