@@ -99,7 +99,9 @@ every block whose flags it takes, so it gives a result for each first request
 of a decoded block one stage after the count, failed at 448 rows or more.
 It keeps a decoded bit for each tag beside the settled bit, and a block gives
 no result unless the tag before it holds the previous block number with that
-bit set, or the block starts a chain.
+bit set, or the block starts a chain. Beside the result it sends a decoded
+pulse for every first request of a decoded block, which the scheduler and the
+decode core carry to the top on their own output.
 ``dsn_rx_rs_stage`` follows the row flags of each frame and gives a result
 after row 3 when rows 0 to 3 of that frame were all decoded. The top joins
 the two, and the aligner takes them into flops and counts failures while it
@@ -113,9 +115,12 @@ which do the same at their next mark, and the deskew unit's drop on the lane
 OOF brings the aligner out of frame.
 
 Beside the failures the aligner counts the word 0s of the held position in an
-11-bit watchdog, which a pass and every cycle out of frame clear but a lost
-multiframe lock does not. A registered bit marks the count of 1,023, so the
-1,024th word 0 only adds one flop term to the leave condition. The count
+11-bit watchdog. The top ORs the staircase decoded pulse with the RS result,
+which comes only for a frame whose four rows were decoded, and the aligner
+takes that into a flop beside the results. The flop and every cycle out of
+frame clear the watchdog, but a lost multiframe lock does not. A registered
+bit marks the count of 1,023, so the 1,024th word 0 only adds one flop term
+to the leave condition. The count
 stops at 1,024, which sends the lanes away once in four-lane mode.
 
 Lane aligner

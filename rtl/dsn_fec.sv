@@ -255,6 +255,7 @@ module dsn_fec
   // Decode results that the aligner counts
   logic     decode_result_valid;
   logic     decode_result_failed;
+  logic     decoded;
 
   // Aligner
   rx_word_t rx_word;
@@ -280,6 +281,7 @@ module dsn_fec
       .four_lane_i(four_lane),
       .result_valid_i(decode_result_valid),
       .result_failed_i(decode_result_failed),
+      .decoded_i(decoded),
       .leave_lanes_o(lanes_leave),
       .word_o(rx_word),
       .valid_ahead_o(rx_valid_ahead),
@@ -307,6 +309,7 @@ module dsn_fec
   logic                          period_start;
   logic                          sc_result_valid;
   logic                          sc_result_failed;
+  logic                          sc_block_decoded;
 
   dsn_sc_arrival #(
       .CFG(CFG),
@@ -364,7 +367,8 @@ module dsn_fec
       .dec_active_o(dec_active),
       .period_start_o(period_start),
       .result_valid_o(sc_result_valid),
-      .result_failed_o(sc_result_failed)
+      .result_failed_o(sc_result_failed),
+      .block_decoded_o(sc_block_decoded)
   );
 
   // RS decoder
@@ -412,6 +416,9 @@ module dsn_fec
   assign decode_result_valid = sc_result_valid || rs_result_valid;
   assign decode_result_failed = (sc_result_failed || !sc_result_valid)
       && (rs_result_failed || !rs_result_valid) && decode_result_valid;
+
+  // Every RS result comes from a frame whose four rows were decoded
+  assign decoded = sc_block_decoded || rs_result_valid;
 
   // Window memory
   dep_word_t   dep_word;

@@ -3,8 +3,8 @@
 // valid line word into a frame-aligned word, descramble it and tag it with its window
 // address, frame position, multiframe index and mode. A new frame position or a lost
 // multiframe lock sends a flush pulse along with the first word that follows it. We also
-// count decode results in frame, and four failed ones in a row, or 1,024 frames with no pass,
-// take us out of frame at the next held FAS, with the search resumed just after it (in
+// count decode results in frame, and four failed ones in a row, or 1,024 frames with nothing
+// decoded, take us out of frame at the next held FAS, with the search resumed just after it (in
 // four-lane mode the lane aligners leave instead).
 module dsn_rx_aligner
   import dsn_fec_pkg::*;
@@ -30,6 +30,8 @@ module dsn_rx_aligner
     // Results of decoded staircase blocks and RS frames
     input  logic                  result_valid_i,
     input  logic                  result_failed_i,
+    // A staircase block or a whole RS frame decoded, whether or not it gave a result
+    input  logic                  decoded_i,
     // Four failures in a row, or the watchdog, in four-lane mode: the lanes leave their marks
     output logic                  leave_lanes_o,
     output rx_word_t              word_o,
@@ -191,6 +193,7 @@ module dsn_rx_aligner
   // Decode results, taken into flops first
   logic                 result_valid;
   logic                 result_failed;
+  logic                 decoded;
   logic [FAILURE_W-1:0] failures;
   logic [  WATCH_W-1:0] watch_frames;
   logic                 watch_due;
@@ -203,9 +206,11 @@ module dsn_rx_aligner
     if (!rst_n) begin
       result_valid  <= 1'b0;
       result_failed <= 1'b0;
+      decoded       <= 1'b0;
     end else begin
       result_valid  <= result_valid_i;
       result_failed <= result_failed_i;
+      decoded       <= decoded_i;
     end
   end
 
@@ -580,14 +585,14 @@ module dsn_rx_aligner
     end
   end
 
-  // Watchdog: held word 0s since the confirming one or the last pass. A lost lock keeps the
-  // count, because an image can lose the lock at every multiframe and never give a result.
-  // The count stops at its end, so the lanes are sent away once.
+  // Watchdog: held word 0s since the confirming one or the last decoded block or frame. A
+  // lost lock keeps the count, because an image can lose the lock at every multiframe and never
+  // decode. The count stops at its end, so the lanes are sent away once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_frames <= '0;
       watch_due    <= 1'b0;
-    end else if (!in_frame || pass) begin
+    end else if (!in_frame || decoded) begin
       watch_frames <= '0;
       watch_due    <= 1'b0;
     end else if (frame_edge && watch_frames != WATCH_W'(WATCH_FRAMES)) begin
@@ -748,9 +753,16 @@ module dsn_rx_aligner
   // A lost lock alone does not restart the watchdog
   a_watch_kept_on_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lost && in_frame && !pass && !frame_edge |=> !in_frame || watch_frames == $past(
+      lost && in_frame && !decoded && !frame_edge |=> !in_frame || watch_frames == $past(
       watch_frames
   ));
+
+  // Every result comes with its decode
+  a_result_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> decoded);
+
+  a_watch_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) decoded |=> watch_frames == '0);
 
   a_watch_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)

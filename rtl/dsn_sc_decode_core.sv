@@ -44,7 +44,8 @@ module dsn_sc_decode_core #(
     output logic                                       dec_active_o,
     output logic                                       period_start_o,
     output logic                                       result_valid_o,
-    output logic                                       result_failed_o
+    output logic                                       result_failed_o,
+    output logic                                       block_decoded_o
 );
 
   import dsn_fec_pkg::*;
@@ -194,7 +195,8 @@ module dsn_sc_decode_core #(
       .overrun_o(overrun_o),
       .period_start_o(period_start_o),
       .result_valid_o(result_valid_o),
-      .result_failed_o(result_failed_o)
+      .result_failed_o(result_failed_o),
+      .block_decoded_o(block_decoded_o)
   );
 
   // Component decoders on gated clocks

@@ -8,7 +8,7 @@
 // that was already sent, which then stays settled only if its rows were clean. A first
 // request of a decoded block whose predecessor was decoded too, or is a chain start, also
 // gives the aligner a result, failed when most of its rows are nonzero, whatever its
-// protection.
+// protection. Every first request of a decoded block sends a decoded pulse beside it.
 module dsn_sched_flags #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type blk_flags_t = dsn_fec_pkg::blk_flags_t,
@@ -33,7 +33,9 @@ module dsn_sched_flags #(
     output blk_flags_t flags_o,
     output logic [9:0] uncorr_rows_o,
     output logic result_valid_o,
-    output logic result_failed_o
+    output logic result_failed_o,
+    // Every first request of a decoded block, with or without a result
+    output logic block_decoded_o
 );
 
   import dsn_fec_pkg::*;
@@ -179,17 +181,22 @@ module dsn_sched_flags #(
   // Stage 4: block result for the aligner. A block after an undecoded one gives none, because
   // the errors left in its column half would fail it on true data.
   logic       result_valid_q;
+  logic       block_decoded_q;
   logic [9:0] result_rows_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q  <= 1'b0;
+      block_decoded_q <= 1'b0;
       result_valid_o  <= 1'b0;
       result_failed_o <= 1'b0;
+      block_decoded_o <= 1'b0;
     end else begin
       result_valid_q  <= count_valid_q && count_decoded_q && !count_revoke_q && after_decoded;
+      block_decoded_q <= count_valid_q && count_decoded_q && !count_revoke_q;
       result_valid_o  <= result_valid_q;
       result_failed_o <= result_valid_q && result_rows_q >= 10'(FAIL_ROWS);
+      block_decoded_o <= block_decoded_q;
     end
   end
 
@@ -215,6 +222,9 @@ module dsn_sched_flags #(
   result_after_decoded_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid_q && !after_decoded |=> !result_valid_q);
+
+  result_decoded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid_o |-> block_decoded_o);
 
   result_failed_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) result_failed_o |-> result_valid_o);

@@ -76,7 +76,8 @@ module dsn_window_scheduler #(
     output logic period_start_o,
     // decoded block results for the aligner
     output logic result_valid_o,
-    output logic result_failed_o
+    output logic result_failed_o,
+    output logic block_decoded_o
 );
 
   import dsn_fec_pkg::*;
@@ -417,7 +418,8 @@ module dsn_window_scheduler #(
       .flags_o(flags_o),
       .uncorr_rows_o(uncorr_rows_o),
       .result_valid_o(result_valid_o),
-      .result_failed_o(result_failed_o)
+      .result_failed_o(result_failed_o),
+      .block_decoded_o(block_decoded_o)
   );
 
 `ifndef SYNTHESIS

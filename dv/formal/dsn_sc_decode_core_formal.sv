@@ -121,7 +121,8 @@ module dsn_sc_decode_core_formal
       // verilator lint_off PINCONNECTEMPTY
       .period_start_o(),
       .result_valid_o(),
-      .result_failed_o()
+      .result_failed_o(),
+      .block_decoded_o()
       // verilator lint_on PINCONNECTEMPTY
   );
 

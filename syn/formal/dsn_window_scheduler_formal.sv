@@ -108,7 +108,8 @@ module dsn_window_scheduler_formal #(
       // verilator lint_off PINCONNECTEMPTY
       .period_start_o(),
       .result_valid_o(),
-      .result_failed_o()
+      .result_failed_o(),
+      .block_decoded_o()
       // verilator lint_on PINCONNECTEMPTY
   );
 
