@@ -593,15 +593,15 @@ cannot move off it, because it finds the FAS at a fixed bit offset of the words
 that the deskew unit joins. The receive aligner therefore keeps the count of
 `Alignment`_ as in one-lane mode, but when the count reaches 4 it sends the
 lanes away instead of leaving by itself. It does the same when its watchdog
-reaches its 1,024th word 0. Every lane aligner that is in frame goes out of frame
-at the first mark of its held position that completes after the fourth failure
-has been counted, or after that word 0 has arrived, as after a fifth bad mark,
-and its search starts with the first bit after that mark. The deskew unit drops
-its lock with the lane OOF cause and raises ``DESKEW_LOST``, and that forces
-the receive aligner out of frame, which counts in ``OOF_EVENTS``. A lane that
-held its true mark confirms the same position one lane frame later, and a lane
-that held an image slips to the true mark, which follows within one lane frame.
-The deskew unit then starts again from step 1.
+reaches its 1,024th word 0. Every lane aligner that is in frame goes out of
+frame at the first mark of its held position that completes after the fourth
+failure has been counted, or after that word 0 has arrived, as after a fifth
+bad mark, and its search starts with the first bit after that mark. The deskew
+unit drops its lock with the lane OOF cause and raises ``DESKEW_LOST``, and
+that forces the receive aligner out of frame, which counts in ``OOF_EVENTS``. A
+lane that held its true mark confirms the same position one lane frame later,
+and a lane that held an image slips to the true mark, which follows within one
+lane frame. The deskew unit then starts again from step 1.
 
 For example, when the four lanes are in frame at a skew of 10 words and the
 last word of physical lane 0 is at position 40, the start position is 105. Word 0 of the next frame is
@@ -702,15 +702,15 @@ hold the receiver. When the 1,024th such word 0 arrives, the aligner goes out
 of frame at that word 0, exactly as after the fourth failure, and the failure
 count and this count both start again.
 
-The result of a block is counted at most 32 cycles after the block freezes,
-and the result of an RS frame at most 600 cycles after the arrival of the last
-word of its row 3. The aligner goes out of frame at the first word 0 of the
-held position that arrives after the fourth failure has been counted. A word 0
-that arrives within these bounds may or may not be the one, so a model can
-place the frame start only that far. In the same way a decoded block or
-frame may set the watchdog back before or after a word 0 that arrives within
-the bound of its result, which applies also to a block that gives no result. In four-lane mode the
-aligner does not leave by itself, and the lane aligners act instead (see
+The result of a block is counted at most 32 cycles after the block freezes, and
+the result of an RS frame at most 600 cycles after the arrival of the last word
+of its row 3. The aligner goes out of frame at the first word 0 of the held
+position that arrives after the fourth failure has been counted. A word 0 that
+arrives within these bounds may or may not be the one, so a model can place the
+frame start only that far. In the same way a decoded block or frame may set the
+watchdog back before or after a word 0 that arrives within the bound of its
+result, which applies also to a block that gives no result. In four-lane mode
+the aligner does not leave by itself, and the lane aligners act instead (see
 `Four-lane line`_).
 
 We chose 4 with the reference model at a pre-FEC BER of 4.5 × 10\ :sup:`-3`.
@@ -730,21 +730,21 @@ close to 1. Note that nothing is decoded while the receive mode is unknown
 first multiframe boundary.
 
 We chose 1,024 frames for the watchdog because it must exceed the longest time
-without a decoded block or frame on true data. After the confirming FAS (frame 1) the multiframe
-lock completes in frame 2, or a frame or two later for every MFAS byte that an
-error changes (about one frame in 28 at the operating point). The mode becomes
-known at most 255 frames after the frame that completes the lock, the longest
-case being a lock completed in a frame with MFAS 0, which ties with no votes
-and waits for the next boundary. In staircase mode block 2 of the multiframe
-is decoded at the latest. It starts in frame 3 and freezes within 2,560 words
-of its first word, so it sets the watchdog back before word 0 of frame 15. In
-RS mode the first frame does. A lost multiframe
-lock adds the 5 frames of its mismatches, because its flush does not restart
-the watchdog. That makes 2 + 255 + 15 + 5 = 277 frames, under 300 with a few
-MFAS errors, and 1,024 leaves more than three times that. A line that stops
-inside every other block (as in the example above) gives no result at all, but
-its decoded blocks keep the watchdog from leaving the position. Note that an
-image on such a line is held too, because neither count then moves.
+without a decoded block or frame on true data. After the confirming FAS (frame
+1) the multiframe lock completes in frame 2, or a frame or two later for every
+MFAS byte that an error changes (about one frame in 28 at the operating point).
+The mode becomes known at most 255 frames after the frame that completes the
+lock, the longest case being a lock completed in a frame with MFAS 0, which
+ties with no votes and waits for the next boundary. In staircase mode block 2
+of the multiframe is decoded at the latest. It starts in frame 3 and freezes
+within 2,560 words of its first word, so it sets the watchdog back before word
+0 of frame 15. In RS mode the first frame does. A lost multiframe lock adds the
+5 frames of its mismatches, because its flush does not restart the watchdog.
+That makes 2 + 255 + 15 + 5 = 277 frames, under 300 with a few MFAS errors, and
+1,024 leaves more than three times that. A line that stops inside every other
+block (as in the example above) gives no result at all, but its decoded blocks
+keep the watchdog from leaving the position. Note that an image on such a line
+is held too, because neither count then moves.
 
 Modes
 ~~~~~
