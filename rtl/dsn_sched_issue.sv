@@ -703,6 +703,12 @@ module dsn_sched_issue #(
   frozen_drained_a :
   assert property (@(posedge clk) disable iff (!rst_n) assert_frozen_drained);
 
+  // A drain ends once everything has stayed drained for SETTLE cycles
+  drain_settles_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SEQ_DRAIN && all_drained && !abort && !start_now) [* SETTLE] |=>
+      state_q != SEQ_DRAIN);
+
   // a shortened period keeps its last pass free of the veto
   short_period_a :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
