@@ -247,8 +247,9 @@ names and the types of that size (``rtl/dsn_formal_pkg.sv``, which the
 formal wrappers of ``dv/formal`` share). It adds no
 logic. Because the port names are kept, the constraints of
 ``syn/constraints.sdc`` apply to the wrappers as they stand. The layouts of
-the two wrappers under Reset timing in layout are of the RTL with registered
-borders, under the common budgets and with the reset timed. The older ones in
+the two wrappers under Reset timing in layout, and the scheduler's under
+Layouts of the changed units, are of the RTL with registered borders, under
+the common budgets and with the reset timed. The older ones in
 the first results table were made under the full-size border budgets, now
 retired. Synthesis and the reference of
 ``make equiv`` read the wrappers from ``syn/formal/dsn_units_formal.f``, and
@@ -323,8 +324,10 @@ as follows:
 
 These are ``make synth-unit-dsn_syndrome_store_formal`` on commit 1cd9c00
 and ``make synth-unit-dsn_window_scheduler_formal`` on commit 0a4cae6, each
-run by ``make pnr`` at two threads (6 s of processor time each). The
-store's earlier run, on older RTL and under the border budgets that are now
+run by ``make pnr`` at two threads (6 s of processor time each). On commit
+e220c14 the scheduler's wrapper gives 35,048 cells and +309 ps, with its
+worst path from ``resp_i`` into the router's update register (Layouts of the
+changed units). The store's earlier run, on older RTL and under the border budgets that are now
 retired, had its worst path on the read path at +472 ps. With the common
 budget on ``arriving_slot_i`` it now misses alone by 54 ps into the lane
 queues, and ``upd_i`` meets with +13 ps. Its layout estimate meets with
@@ -1104,9 +1107,10 @@ out again alone at its usual size, with
 was proved equal to its RTL with ``make equiv PNR_UNIT=NAME``. Each layout
 synthesizes its unit again first (``make synth-unit-NAME``). At most two
 runs went at once, with two threads each, on a machine shared with other
-work. The RTL of the units in the first table below has not changed since
-their runs, and the other seven were laid out after later changes to their
-RTL (second table). The
+work. The units in the first table were laid out on the RTL of commit
+a6869d0, and the other seven after later changes to their RTL (second
+table). Five of the fourteen have changed again since, and Layouts of the
+changed units gives their present layouts. The
 figures of every column but the last two come from the check log of
 ``make pnr`` (``layout_checks.log``), and ``make pnr-summary`` over all
 fourteen units passes on every line. Every net is routed and the router left
@@ -1382,12 +1386,11 @@ arrival unit's ``col_load_o`` and the RS stage's correction entries. The
 loads are the one-minute load average of ``uptime`` as each run started and
 ended, and the proofs ran at loads of 6.8 to 13.
 
-For ``make pnr-summary`` over all fourteen units, the check logs of the
-seven units of the first table are those of their runs there. Their RTL has
-not changed since. Each of them elaborates on this tree to exactly the same
-text as the elaboration written beside its netlist, and the sums of
-synthesis script, constraints and libraries beside each netlist equal this
-tree's. ``syn/config.mk`` and the layout scripts are unchanged too.
+For ``make pnr-summary`` over all fourteen units in that round, the check
+logs of the seven units of the first table were those of their runs there.
+Each of them then elaborated to exactly the same text as the elaboration
+written beside its netlist, and the sums of synthesis script, constraints
+and libraries beside each netlist equalled those of the tree.
 
 No unit needed a layout setting for its reset. The flow's own repair
 builds each tree from the slew repair after placement (``load_slew``
@@ -1404,9 +1407,10 @@ Removal is the tight check. At the fast corner the reset leaves the port
 30 ps after the edge at the reference register and must reach each flop
 after that flop's own clock edge, plus its removal time (about 24 ps) and
 the hold uncertainty of 20 ps. A short branch of the tree and a late leaf
-of the clock tree leave little, as in the deframer (+16 ps) and the framer
-(+14 ps). Where a unit's worst hold slack equals its removal slack, as in
-the deframer at the slow corner, the worst hold endpoint is a reset pin.
+of the clock tree leave little, as in the framer (+14 ps) and in the
+deframer's layout of the first table (+16 ps). Where a unit's worst hold
+slack equals its removal slack, as in that layout of the deframer at the
+slow corner, the worst hold endpoint is a reset pin.
 
 The window memory's synthesis in that run (``make synth-unit-dsn_window_memory``,
 378,742 cells) is the first of its RTL since the rewrite for the formal
@@ -1416,6 +1420,275 @@ The same synthesis with the constraints from before this change, in which
 ``rst_n`` was a false path, gives the same cells and slack, so the reset
 timing does not cause it. The layout of that netlist meets setup with
 +225 ps at the slow corner.
+
+Layouts of the changed units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the layouts above, the RTL of five layout units changed. The monitor
+in the register file judges signal degrade on the value that FRAME_CORR
+takes at each frame start, so that STATUS.SD changes in the same cycle, and
+shows a period's staircase part of FRAME_CORR from s + T_SCHED + 16. The
+receive aligner has a watchdog that leaves a position after 1,024 frames in
+frame with no decoded block or RS frame, restarted by the decoded-block
+pulse on ``decoded_i``. The scheduler's row flags give no result for a
+decoded block whose predecessor was not decoded, at most two passes of a
+period are vetoed, PASSES above 8 is taken as 8, and the scheduler drives
+that decoded-block pulse (``block_decoded_o``). The deframer keys its RS
+row results by a frame tag instead of the MFAS, and the receive RS stage
+carries the tag with each row through its syndrome and correction stages.
+The five were laid out again on commit e220c14 with
+``make pnr PNR_UNIT=NAME PNR_CORES=2 SYN_THREADS=2``, and each routed
+netlist was proved equal to that RTL with
+``make equiv PNR_UNIT=NAME SYN_THREADS=2``. At most two runs went at once,
+on a machine shared with other work.
+
+To find these units we elaborated each of the fourteen on the commit of its
+last layout and on commit e220c14, with the command that
+``make synth-unit-NAME`` uses for the ``elaborated.v`` it writes beside the
+netlist, run on an export of each commit's ``rtl/`` and ``syn/``. The
+elaboration leaves out comments and everything under ```ifndef SYNTHESIS``.
+The synthesis script, the constraints, the libraries, ``syn/config.mk`` and
+the layout scripts have not changed since either round, so a unit whose
+elaboration is the same text on both commits gets the same netlist and the
+same layout. Nine units are of this kind. Their sources changed only in
+package declarations that they do not read, and in the arrival unit in the
+assertion ``a_one_complete`` and the register that only it reads, both under
+```ifndef SYNTHESIS``. Since commit a6869d0 ``dsn_fec_pkg.sv`` has changed
+in the schedule constants (C_WAIT, C_LATE and G_MAX), the frame tag and the
+monitor's event fields, and since commit 1cd9c00 only in the frame tag.
+``dsn_rs_pkg.sv`` has the frame tag in the row information of the RS
+decoder, which the transmit RS stage does not hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Last layout on
+     - Sources changed since (``rtl/`` unless named)
+     - Elaboration
+   * - ``dsn_regs``
+     - 1cd9c00
+     - ``dsn_perf_monitor.sv``, ``dsn_fec_pkg.sv``
+     - changed
+   * - ``dsn_err_inserter``
+     - a6869d0
+     - ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_bch_decoder``
+     - a6869d0
+     - ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_rx_aligner``
+     - 1cd9c00
+     - ``dsn_rx_aligner.sv``, ``dsn_fec_pkg.sv``
+     - changed
+   * - ``dsn_syndrome_store_formal``
+     - 1cd9c00
+     - ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_rx_deframer``
+     - a6869d0
+     - ``dsn_rx_deframer.sv``, ``dsn_fec_pkg.sv``
+     - changed
+   * - ``dsn_window_scheduler_formal``
+     - 0a4cae6
+     - ``dsn_sched_flags.sv``, ``dsn_sched_issue.sv``,
+       ``dsn_window_scheduler.sv``, ``dsn_fec_pkg.sv``,
+       ``syn/formal/dsn_window_scheduler_formal.sv``
+     - changed
+   * - ``dsn_tx_rs_stage``
+     - a6869d0
+     - ``dsn_fec_pkg.sv``, ``dsn_rs_pkg.sv``
+     - same
+   * - ``dsn_tx_framer``
+     - a6869d0
+     - ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_rx_deskew``
+     - 1cd9c00
+     - ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_sc_encoder``
+     - a6869d0
+     - ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_rx_rs_stage``
+     - 1cd9c00
+     - ``dsn_rs_syndrome.sv``, ``dsn_rs_correct.sv``, ``dsn_rs_pkg.sv``,
+       ``dsn_fec_pkg.sv``
+     - changed
+   * - ``dsn_sc_arrival``
+     - 1cd9c00
+     - ``dsn_sc_arrival.sv`` (assertion only), ``dsn_fec_pkg.sv``
+     - same
+   * - ``dsn_window_memory``
+     - a6869d0
+     - ``dsn_fec_pkg.sv``
+     - same
+
+Commit a6869d0 holds the RTL of the first table of Reset timing in layout,
+and the commits between it and those runs changed no RTL. The seven units
+of that table also elaborate on commit 1cd9c00 to the same text as on
+a6869d0.
+
+The five changed units met every check at their first run, so none needed
+a setting of its own and ``syn/config.mk`` is unchanged. The columns are
+those of the tables above, and the figures of all but the last two come
+from the check log of ``make pnr``. Wall time and peak are those of the
+whole make call, and the load is the one-minute load average, read as each
+run started and ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - Reset pins timed
+     - ``make pnr``: wall time, peak, load at start / end
+     - ``make equiv``: result, wall time, peak
+   * - ``dsn_regs``
+     - 3,563
+     - +681 / +834
+     - +9 / +7
+     - +1,876 / +1,952
+     - +30 / +20
+     - 619
+     - 2:18, 0.40 GB, 8.2 / 15
+     - proved, 7 s, 0.15 GB
+   * - ``dsn_rx_aligner``
+     - 29,796
+     - +895 / +1,735
+     - +15 / +5
+     - +1,666 / +1,853
+     - +49 / +29
+     - 736
+     - 4:59, 0.58 GB, 16 / 18
+     - proved, 2:34, 1.6 GB
+   * - ``dsn_rx_deframer``
+     - 34,436
+     - +1,083 / +1,567
+     - +19 / +4
+     - +1,836 / +1,939
+     - +48 / +29
+     - 672
+     - 6:48, 0.69 GB, 13 / 15
+     - proved, 2:20, 1.3 GB
+   * - ``dsn_window_scheduler_formal``
+     - 39,708
+     - +746 / +873
+     - +22 / +7
+     - +1,726 / +1,888
+     - +55 / +30
+     - 946
+     - 6:47, 0.73 GB, 20 / 13
+     - proved, 55 s, 0.92 GB
+   * - ``dsn_rx_rs_stage``
+     - 293,583
+     - +1,311 / +1,660
+     - +16 / +7
+     - +1,355 / +1,712
+     - +56 / +27
+     - 691
+     - 24:46, 3.9 GB, 14 / 9.3
+     - proved, 4:46, 4.6 GB
+
+Each proof ran right after its layout, at loads of 9.3 to 20. The
+synthesis that each layout starts from gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst setup slack (ps)
+     - Layout estimate (ps)
+   * - ``dsn_regs``
+     - 2,794
+     - 619
+     - +768
+     - +661
+   * - ``dsn_rx_aligner``
+     - 25,135
+     - 6,364
+     - +515
+     - +521
+   * - ``dsn_rx_deframer``
+     - 29,185
+     - 7,824
+     - +774
+     - +609
+   * - ``dsn_window_scheduler_formal``
+     - 35,048
+     - 8,543
+     - +309
+     - +282
+   * - ``dsn_rx_rs_stage``
+     - 267,373
+     - 28,453
+     - +899
+     - +387
+
+The register file has 29 registers fewer than before, because the monitor
+no longer keeps its own copies of the signal-degrade threshold and frame
+count. The scheduler wrapper's worst path in synthesis runs from ``resp_i``
+into the router's update register (``u_route.upd_q``). The worst setup
+paths of the layouts at the slow corner are the register file's
+``apb_resp_o``, the aligner's candidate register, the deframer's first
+rotation stage (``s1_rotated``), the scheduler's protection flags
+(``u_period.protected_q``) and the RS stage's count of arrived frames in
+the syndrome stage.
+
+As a check, the nine units whose elaboration did not change were laid out
+again in the same way on commit e220c14, and each routed netlist was proved
+equal to that RTL. Each layout gave exactly the cells and the setup, hold,
+recovery and removal slacks of its row in the tables of Reset timing in
+layout, so an unchanged elaboration gave the same layout. The runs took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``make pnr``: wall time, peak, load at start / end
+     - ``make equiv``: result, wall time, peak, load at start / end
+   * - ``dsn_err_inserter``
+     - 3:18, 0.47 GB, 10 / 11
+     - proved, 8 s, 0.26 GB, 11 / 11
+   * - ``dsn_bch_decoder``
+     - 3:28, 0.47 GB, 11 / 13
+     - proved, 1:00, 1.1 GB, 13 / 14
+   * - ``dsn_syndrome_store_formal``
+     - 3:27, 0.63 GB, 14 / 8.2
+     - proved, 20 s, 0.56 GB, 8.2 / 8.4
+   * - ``dsn_tx_rs_stage``
+     - 4:41, 0.86 GB, 8.4 / 10
+     - proved, 51 s, 0.74 GB, 10 / 11
+   * - ``dsn_tx_framer``
+     - 8:23, 1.5 GB, 17 / 7.9
+     - proved, 52 s, 1.2 GB, 7.9 / 8.4
+   * - ``dsn_rx_deskew``
+     - 7:53, 1.5 GB, 11 / 16
+     - proved, 2:00, 1.5 GB, 16 / 17
+   * - ``dsn_sc_encoder``
+     - 16:32, 3.8 GB, 8.4 / 6.9
+     - proved, 5:50, 4.7 GB, 6.9 / 5.5
+   * - ``dsn_sc_arrival``
+     - 24:41, 4.6 GB, 8.4 / 8.2
+     - proved, 6:45, 4.2 GB, 8.2 / 11
+   * - ``dsn_window_memory``
+     - 56:49, 6.5 GB, 9.7 / 11
+     - proved, 10:53, 6.4 GB, 11 / 8.4
+
+``make pnr-summary`` over all fourteen units, on the check logs of these
+nine runs and of the five above, passes on every line. Every net is routed
+and the router left no DRC violation in any of them. The smallest margins
+are the window memory's setup of +225 ps at the slow corner, the
+deframer's hold of +4 ps at the fast corner and the framer's removal of
++14 ps at the fast corner.
 
 Failing paths
 -------------
@@ -2167,9 +2440,10 @@ What was not run
 - ``make pnr-units`` was not run over its whole list on this tree. Only the
   two formal-size units went through it, and later the register file and
   the aligner as trials of the reset timing. The figures of Reset timing in
-  layout come from single runs of ``make pnr`` and ``make equiv``, at most
-  two layouts at a time, and ``make pnr-summary`` read their check logs. The
-  window memory alone needs 37 to 45 minutes and a peak of 6.5 GB.
+  layout and of Layouts of the changed units come from single runs of
+  ``make pnr`` and ``make equiv``, at most two runs at a time, and
+  ``make pnr-summary`` read their check logs. The window memory alone needs
+  37 to 57 minutes and a peak of 6.5 GB.
 - Every unit of ``PNR_UNITS`` has a layout with the reset timed (Reset
   timing in layout), but the store and the scheduler only at the formal
   size, so their recovery and removal at the full size are not known.
