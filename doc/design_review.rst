@@ -3,10 +3,13 @@ Design review
 
 The architecture was reviewed twice before design work, and its four-lane
 line side once more before that was designed, each time by reviewers who had
-only the requirements and the plan and who worked concrete cases through it. The table keeps every fault that held for the plan, what
-was changed, and the test or run that covers it. "None yet" means that no
-committed test shows the case today. Test names are those of
-``make test`` unless another target is named.
+only the requirements and the plan and who worked concrete cases through it.
+Three later changes were reviewed in the same way, with the requirements and
+the specification: the shortened period with its veto cap, the frame recovery
+rules of the aligner, and RS mode in the lite build (rows 22 to 31). The table
+keeps every fault that held, what was changed, and the test or run that covers
+it. "None yet" means that no committed test shows the case today. Test names
+are those of ``make test`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +78,7 @@ committed test shows the case today. Test names are those of
      - high
      - Four passes by default, the crossing veto and a per-period group
        budget that the model applies too.
-     - ``make model-ber`` (model only, three seeds of 1.0e8 bits), and ``post_fec_4.5e-3`` in ``make test`` on the RTL (1.018e8 payload bits, no post-FEC error; its correction counters are a known issue)
+     - ``make model-ber`` (model only, three seeds of 1.0e8 bits), and ``post_fec_4.5e-3`` in ``make test`` on the RTL (1.018e8 payload bits, no post-FEC error)
    * - 10
      - Limits were set against 508 cycles, but a period can be 504.
      - medium
@@ -183,6 +186,91 @@ committed test shows the case today. Test names are those of
        FIFO is in flops.
      - ``lanes_skew_limit`` (exactly 64 lane words, lanes on a gapped valid
        of two in three) and ``lanes_skew_past_limit`` (65) in ``make test``
+   * - 22
+     - With a large ``VETO_PASSES`` a period could reach the G_MAX budget
+       before its first pass free of the crossing veto, so a miscorrection of
+       set *k* in pass 1 was never undone.
+     - high
+     - ``VETO_PASSES`` acts as at most 2 and at most ``PASSES`` - 1 (the
+       ``DEC_CFG`` row of the specification), so pass 3, which the G_MAX
+       count always reaches for sets *d* = 2 and 0, is free of the veto.
+     - ``veto_passes_cap`` (``DEC_CFG`` 0x44), which fails on this tree
+       because the model still vetoes three passes there, where the
+       specification and the design veto two (a known issue)
+   * - 23
+     - The tightest period, with set *k* complete at *s* + C_WAIT after a
+       lock and the G_MAX count run out, ends issue with no cycle of margin to
+       T_ISSUE.
+     - medium
+     - Not adopted as a change. The period still ends its issue by
+       T_ISSUE, with no cycle to spare.
+     - None yet. ``overrun_c_wait`` holds set *k* to *s* + C_WAIT in steady
+       state, and ``overrun_lock_4.5e-3`` (``make test-top-long``) checks the
+       periods after a lock for overruns, but no test combines the two.
+   * - 24
+     - The ``DEC_CFG`` text did not say when a write takes effect relative to
+       the period start.
+     - low
+     - Text fixed. ``DEC_CFG`` is taken at each period start, and a write
+       whose access phase falls in that cycle applies from the next period.
+     - ``dec_cfg_write_offsets`` (writes with their access phase from *s* - 3
+       to *s* + 14)
+   * - 25
+     - An image of the FAS in the payload whose MFAS byte does not count
+       never completes the multiframe lock, so nothing is decoded, no block
+       fails, and the aligner stayed on it for good.
+     - high
+     - A watchdog leaves a position after 1,024 frames with nothing decoded.
+       Every decoded block and every fully decoded RS frame restarts it
+       (Alignment in the specification).
+     - None yet for an MFAS byte that does not count. ``fas_image_payload``
+       has an image whose MFAS counts, which leaves by the failure count, and
+       it fails on this tree with client words that differ from the model (a
+       known issue)
+   * - 26
+     - In four-lane mode an image of a mark in one lane can keep the deskew
+       unit from locking (lane map or MFAS cause). Nothing then reaches the
+       receive aligner, so neither its failure count nor its watchdog moves,
+       and the lanes are never sent away.
+     - high
+     - Not fixed, a known issue.
+     - None yet
+   * - 27
+     - True data on a gapped line left its position, because the decoded
+       blocks after a block that the line stop left undecoded failed.
+     - high
+     - A decoded block whose predecessor was not decoded gives no result,
+       and every decoded block restarts the watchdog.
+     - None yet
+   * - 28
+     - The specification did not say what the lite build does with frames
+       received in RS mode.
+     - medium
+     - Stated: no row is decoded, every word leaves flagged unprotected, and
+       the frames give the aligner no result.
+     - ``rx_rs_without_codec`` (lite build)
+   * - 29
+     - Two bounds of frame recovery are unclear. An RS frame's result comes
+       at most 600 cycles after its row 3, a bound not related to the frame
+       time into which the RS part of ``FRAME_CORR`` counts. Several images
+       of the FAS in a frame take a round each to leave, where the text says
+       the true FAS is found next.
+     - low
+     - Not done yet, a known issue.
+     - None yet
+   * - 30
+     - A mode switch makes ``FRAME_CORR`` read about double or zero for a
+       period, so with a small ``SD_FRAMES`` signal degrade can be raised or
+       cleared spuriously.
+     - medium
+     - Not fixed, a known issue.
+     - None yet
+   * - 31
+     - A flush sets the staircase part of ``FRAME_CORR`` to 0, which ends a
+       run of degraded frame starts even under a steady BER.
+     - low
+     - Not fixed, a known issue.
+     - None yet
 
 Not adopted: growing the window by a block. Six blocks need about 3,049
 words of departure lag, which is past both the latency budget and the
