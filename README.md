@@ -82,10 +82,12 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 - Receive aligner: FAS search at all 512 bit offsets, error-tolerant in-frame
   check, OOF, LOF, multiframe lock with loss on MFAS mismatches, descrambler,
   receive mode vote. Nothing is decoded until the receive mode is known after
-  a flush or a receive reset. A position whose frames do not decode (four
-  failed staircase blocks or RS frames in a row) is left, and the search goes
-  on past it, so an image of the FAS in the payload cannot hold the aligner.
-  In four-lane mode the lane aligners leave their marks instead.
+  a flush or a receive reset. A position is left after four failed staircase
+  blocks or RS frames in a row, or after 1,024 frames in which no staircase
+  block and no whole RS frame was decoded, and the search goes on past it.
+  An image of the FAS in the payload therefore does not hold the aligner,
+  except on a line that stops inside every other block. In four-lane mode
+  the lane aligners leave their marks instead.
 - Window memory of 2,560 words in 20 `fakeram7_256x256` macros with timed
   departure at arrival + L, early departure, and write-combining flip queues
   that keep staircase flips apart from RS corrections.
@@ -146,7 +148,13 @@ runner fails on any other failure and on a listed test that passes.
 | Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. Their glue elaborations and every unit elaboration equal those of this tree's RTL, and the sums of script, constraints and libraries beside them equal this tree's. Only the scheduler, the aligner and the glue were synthesized on that commit. The other eleven unit netlists are earlier runs of the same elaboration, whose sum files are dated after the netlists, so for them the sums do not show what the synthesis read (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
-| Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` (long set) fails on the lite build: all 11,361 client words match the model and no payload error falls between the warm-up and the last five blocks, but the run ends with LOF still set, no multiframe lock and overruns counted (`dv/tb/known_issues.txt`). Its cause is not known yet, and the full build was not run. |
+| Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` is in the long set (`make test-top-long`) and passes on both builds (run alone with seed 1). |
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
-| Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
+| Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. `mode_switch_start`, `mode_switch_middle` and `mode_switch_last` run in `make test` on the full build, and the lite build has no RS mode. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
+| Newest block at or after C_WAIT | In twelve periods in a row whose newest block completes at *s* + C_WAIT, or two cycles later, at the default latency and BER 4.5e-3, the specified decoding itself leaves wrong words unflagged, and the design equals the model in every word. `overrun_c_wait` (completion at *s* + C_WAIT) gives 12 such words with 34 wrong bits, and `newest_after_c_wait` (two cycles later) 56 words with 145 bits (`make test` tests, run alone on the full build with seed 1). This is a limit of the specified decoding, not a fault of the design. |
+| Flip count timing | The top glue (`rtl/dsn_fec.sv`) counts the valid flips of each 48-flip group that the window memory takes, staircase and RS apart, for the monitor. That logic is in no unit layout, and no whole-top synthesis of this tree was run, so its timing is not known. |
+| Mark image in four-lane mode | An image of a mark in one lane's payload can keep the deskew unit from locking, with the lane map or the MFAS cause. Nothing then reaches the receive aligner, so neither its failure count nor its watchdog moves, the lanes are never sent away, and the receiver stays on the image. No test shows it. |
+| Leaving a position | Two statements of the specification are not exact yet. An RS frame's result is counted at most 600 cycles after the last word of its row 3, and the text does not relate that bound to the frame time into which the RS part of `FRAME_CORR` counts the frame's corrections. After an image is left the text says the true FAS is found next, which holds for one image, while several images in a frame take a round of the failure count or the watchdog each. No cover point reaches an exit by the failure count or by the watchdog, and no assertion checks the stated bounds (a block's result within 32 cycles of its freeze, an RS frame's within 600 cycles, the exit at the first word 0 after the count). The aligner's assertions check only the counts and that a due watchdog leaves. |
+| Signal degrade at a mode switch or a flush | In the period of a switch between the modes `FRAME_CORR` reads about double or about zero, so with a small `SD_FRAMES` signal degrade can be raised or cleared by the switch alone. A flush sets the staircase part of `FRAME_CORR` to 0, which ends a run of degraded frame starts even under a steady BER. Neither is fixed. |
+| Model behind the specification | The model does not yet cap `VETO_PASSES` at 2, has no watchdog, and gives a result for a decoded block whose predecessor was not decoded. The design follows the specification in all three. `veto_passes_cap` and `fas_image_payload` fail on both builds with client words and correction counts that differ from the model (both `make test` tests, run alone with seed 1). In the first the design corrects more bits than the model, as fewer vetoed passes would. In the second the design leaves the image by the bound that the test sets, but 234 expected words are never seen, and the cause was not traced. Neither test is in `dv/tb/known_issues.txt` yet, so `make test` fails on them. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
