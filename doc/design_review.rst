@@ -94,8 +94,9 @@ are those of ``make test`` unless another target is named.
      - A component that miscorrected to zero made every crossing decode that
        would undo it a vetoed decode, so its errors became permanent.
      - high
-     - The crossing veto applies only in the first ``VETO_PASSES`` passes of
-       a period, so the later passes can undo a miscorrection.
+     - The crossing veto applies only in the first passes of a period
+       (``VETO_PASSES``, at most 2 and at most ``PASSES`` - 1), so the later
+       passes can undo a miscorrection.
      - ``make model-ber`` over every ``VETO_PASSES`` value, and the model's crossing-veto self-tests (``make test-model``)
    * - 13
      - Fill words sent on a client underrun were delivered to the far client
