@@ -395,8 +395,9 @@ struct RxModel::Impl {
   }
 
   // The search looks only at bits that arrive after it starts, so a FAS seen
-  // before the aligner went out of frame is no candidate.
-  void search() {
+  // before the aligner went out of frame is no candidate. Returns the stream bit
+  // of a confirming FAS, or UINT64_MAX.
+  uint64_t search() {
     // Offsets whose alignment word is now complete
     const uint64_t end = raw_count * kWordBits;
     for (uint64_t b = search_from; b + kFasBits <= end; ++b) {
@@ -405,12 +406,12 @@ struct RxModel::Impl {
       candidates.insert(b);
       if (confirmed) {
         search_from = b + 1;
-        adopt(b);
-        return;
+        return b;
       }
     }
     search_from = end >= kFasBits ? end - kFasBits + 1 : 0;
     while (!candidates.empty() && *candidates.begin() + kFrameBits + kFasBits < end) candidates.erase(candidates.begin());
+    return UINT64_MAX;
   }
 
   // The deskew unit lost its lock: the position goes, so the next frame found
@@ -469,20 +470,32 @@ struct RxModel::Impl {
       }
     }
 
-    if (!in_frame) search();
+    // A new position's word 0 takes the place of the old word that completes in the
+    // same line word. When the confirming FAS completes a line word earlier, the old
+    // word of this line word is still built.
+    const uint64_t confirmed = in_frame ? UINT64_MAX : search();
+    if (confirmed != UINT64_MAX) {
+      const uint64_t first_word_end = (confirmed + kWordBits - 1) / kWordBits;
+      while (have_position && stream_has(next_word_bit + kWordBits) &&
+             (next_word_bit + kWordBits - 1) / kWordBits < first_word_end)
+        next_aligned_word(cycle);
+      adopt(confirmed);
+    }
 
     // Aligned words complete in this cycle
-    while (have_position && stream_has(next_word_bit + kWordBits)) {
-      const uint64_t wi = next_word_bit / kWordBits;
-      const int offset = static_cast<int>(next_word_bit % kWordBits);
-      const Word& lo = raw_word(wi);
-      const Word aligned = offset ? shifted_word(lo, raw_word(wi + 1), offset) : lo;
-      aligned_word(cycle, aligned);
-      next_word_bit += kWordBits;
-      if (++word_in_frame == kFrameWords) {
-        word_in_frame = 0;
-        frame_bit = next_word_bit;
-      }
+    while (have_position && stream_has(next_word_bit + kWordBits)) next_aligned_word(cycle);
+  }
+
+  void next_aligned_word(uint64_t cycle) {
+    const uint64_t wi = next_word_bit / kWordBits;
+    const int offset = static_cast<int>(next_word_bit % kWordBits);
+    const Word& lo = raw_word(wi);
+    const Word aligned = offset ? shifted_word(lo, raw_word(wi + 1), offset) : lo;
+    aligned_word(cycle, aligned);
+    next_word_bit += kWordBits;
+    if (++word_in_frame == kFrameWords) {
+      word_in_frame = 0;
+      frame_bit = next_word_bit;
     }
   }
 
