@@ -18,7 +18,15 @@ void vreport(const std::string& test, const char* tag, const char* format, va_li
   std::printf("\n");
 }
 
-// Word shifted towards higher bit numbers, bits below `n` zero
+// Bits of `seen` that differ from the start of a cut period outside the bits it flips
+int bits_outside_flips(const ClientOut& expected, const ClientOut& seen) {
+  int n = 0;
+  for (int i = 0; i < 8; ++i) n += __builtin_popcountll((expected.start.w[i] ^ seen.data.w[i]) & ~expected.free.w[i]);
+  return n;
+}
+
+}  // namespace
+
 Word shift_up(const Word& w, int n) {
   Word out;
   const int limbs = n / 64;
@@ -46,15 +54,6 @@ Word shift_down(const Word& w, int n) {
   }
   return out;
 }
-
-// Bits of `seen` that differ from the start of a cut period outside the bits it flips
-int bits_outside_flips(const ClientOut& expected, const ClientOut& seen) {
-  int n = 0;
-  for (int i = 0; i < 8; ++i) n += __builtin_popcountll((expected.start.w[i] ^ seen.data.w[i]) & ~expected.free.w[i]);
-  return n;
-}
-
-}  // namespace
 
 // ---------------------------------------------------------------------------
 

@@ -49,6 +49,9 @@ struct Abort {
 Word random_word(dsn::Xoshiro256& rng);
 uint64_t word_key(const Word& word);
 int bit_errors(const Word& a, const Word& b);
+// Word shifted by `n` bits (0 to 511) towards higher or lower bit numbers, zeros shifted in
+Word shift_up(const Word& w, int n);
+Word shift_down(const Word& w, int n);
 
 // Cycle patterns for valid and ready signals
 class Pattern {

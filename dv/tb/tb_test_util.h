@@ -1,8 +1,10 @@
 // Helpers shared by the top-level test files
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <map>
+#include <vector>
 
 #include "tb_tests.h"
 
@@ -24,6 +26,18 @@ struct Setup {
   uint32_t rx_force = 2;
 };
 
+using Order = std::array<int, 4>;
+using Skews = std::array<uint64_t, 4>;
+
+struct LaneSetup {
+  Order order = {0, 1, 2, 3};
+  Skews skew = {0, 0, 0, 0};  // bits
+  std::vector<Pattern> valid;  // one per physical lane, every cycle when empty
+  double ber = 0;
+  bool model = true;
+  uint32_t latency = 0;  // LATENCY.L to write, the default when 0
+};
+
 uint64_t frames_scaled(const RunOptions& options, uint64_t frames);
 Pattern client_pattern(double rate, uint64_t seed);
 void start(Bench& b, const Setup& s);
@@ -40,5 +54,6 @@ void loop_start(Bench& b, double ber, const Pattern& line = Pattern::always(), u
 void finish_loop(Result& r, Bench& b, bool require_clean);
 void require_rs(const Bench& b);
 void write_mode_at(Bench& b, int frame, uint32_t mode);
+void lanes_start(Bench& b, const LaneSetup& s);
 
 }  // namespace tb

@@ -1,6 +1,8 @@
 // Top-level tests: tests aimed at single faults
 #include <algorithm>
 #include <cstdio>
+#include <memory>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -479,6 +481,267 @@ void test_rs_image_leave(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rule.latency_errors()));
 }
 
+// ---------------------------------------------------------------------------
+// A new lock whose blocks take the numbers of blocks still departing
+
+// Receive line words from a far end of the testbench's own. Its chain starts at MFAS 0
+// like that of any far end after a reset, and the line carries it from frame `first_mfas`
+// on, so that a test chooses which block numbers the receiver sees first. The first
+// frame starts at line bit `first_bit`, which need not fall on a word boundary.
+class FarEnd {
+ public:
+  FarEnd(uint64_t seed, int first_mfas, uint64_t first_bit)
+      : first_mfas_(first_mfas), first_bit_(first_bit), rng_(seed) {
+    for (int f = 0; f < first_mfas; ++f) build();
+    index_ = dsn::kFrameWords;
+  }
+
+  uint64_t first_word() const { return first_bit_ / dsn::kWordBits; }
+  int first_mfas() const { return first_mfas_; }
+
+  // Line bit of frame `frame` of the chain, counted from its MFAS 0
+  uint64_t frame_bit(int64_t frame) const {
+    return first_bit_ + static_cast<uint64_t>(frame - first_mfas_) * dsn::kFrameBits;
+  }
+
+  // Next line word, with the bits below the first frame taken from `before`
+  Word next(const Word& before) {
+    if (index_ == dsn::kFrameWords) build();
+    const Word current = frame_[index_++];
+    const int shift = static_cast<int>(first_bit_ % dsn::kWordBits);
+    Word out = current;
+    if (shift) {
+      const Word low = started_ ? shift_down(previous_, dsn::kWordBits - shift)
+                                : shift_down(shift_up(before, dsn::kWordBits - shift), dsn::kWordBits - shift);
+      out = shift_up(current, shift);
+      for (int i = 0; i < 8; ++i) out.w[i] |= low.w[i];
+    }
+    previous_ = current;
+    started_ = true;
+    return out;
+  }
+
+ private:
+  void build() {
+    std::vector<Word> payload(dsn::kPayloadWords);
+    for (Word& word : payload) word = random_word(rng_);
+    frame_ = tx_.build_frame(payload, Mode::kStaircase);
+    index_ = 0;
+  }
+
+  int first_mfas_;
+  uint64_t first_bit_;
+  dsn::Xoshiro256 rng_;
+  dsn::TxModel tx_;
+  FrameWords frame_{};
+  int index_ = dsn::kFrameWords;
+  Word previous_;
+  bool started_ = false;
+};
+
+// One change of the far end: the running chain is at MFAS `old_mfas` when the new one
+// takes the line at `delta` bits past that frame's start. With `fas_loss` the old chain's
+// last five frames carry a bad FAS, so the receiver is out of frame but still in
+// multiframe lock when it finds the new position.
+struct Switch {
+  int old_mfas;
+  int new_mfas;
+  uint64_t delta = 0;
+  bool fas_loss = false;
+};
+
+// The line as the transmitter sends it up to the first switch, and the far ends after
+// it. Stall patterns mark rows of the old chain that must leave flagged, and bad FAS
+// take the old position away.
+class Splice {
+ public:
+  Splice(Bench& b, double ber, bool own_errors)
+      : bench_(b), ber_(ber), own_errors_(own_errors), channel_(b.options.seed + 7919) {}
+
+  // Line bit of B[row][column] of block `block` of chain `chain` (-1 the transmitter's)
+  uint64_t block_bit(int chain, int64_t block, int row, int column) const {
+    if (chain < 0) return tb::block_bit(bench_.line, block, row, column);
+    const int64_t slot = static_cast<int64_t>(dsn::kBlockSize) * block + row;
+    const int64_t frame = slot / dsn::kSlotsPerFrame;
+    return far_[chain]->frame_bit(frame) +
+           dsn::slot_bit_position(static_cast<int>(slot % dsn::kSlotsPerFrame), column);
+  }
+
+  uint64_t chain_frame_bit(int chain, int64_t frame) const {
+    return chain < 0 ? bench_.line.stream_bit_of_tx_word(frame * kFrame) : far_[chain]->frame_bit(frame);
+  }
+
+  // Adds the next far end, `old_mfas` counted in the chain that runs then
+  void add(const Switch& change) {
+    const int chain = static_cast<int>(far_.size()) - 1;
+    const uint64_t bit = chain_frame_bit(chain, change.old_mfas) + change.delta;
+    far_.push_back(std::make_unique<FarEnd>(bench_.options.seed * 977 + far_.size(), change.new_mfas, bit));
+  }
+
+  // Sixteen errors at the crossings of four rows and four columns of a block
+  void add_stall(int chain, int64_t block) {
+    const int rows[4] = {10, 101, 250, 409};
+    const int columns[4] = {3, 120, 333, 470};
+    for (int row : rows)
+      for (int column : columns) flip_bits_.insert(block_bit(chain, block, row, column));
+  }
+
+  // Six errors in the FAS of a frame, three over the in-frame tolerance
+  void add_bad_fas(int chain, int64_t frame) {
+    for (int bit = 0; bit < 48; bit += 8) flip_bits_.insert(chain_frame_bit(chain, frame) + bit);
+  }
+
+  size_t chains() const { return far_.size(); }
+  uint64_t first_bit(int chain) const { return far_[chain]->frame_bit(far_[chain]->first_mfas()); }
+
+  void apply(uint64_t index, Word& word) {
+    int chain = -1;
+    while (chain + 1 < static_cast<int>(far_.size()) && far_[chain + 1]->first_word() <= index) ++chain;
+    if (chain >= 0) {
+      Word before = word;
+      if (far_[chain]->first_word() == index && chain > 0 && far_[chain - 1]->first_word() < index)
+        before = far_[chain - 1]->next(word);
+      word = far_[chain]->next(before);
+      if (own_errors_) channel_.bsc(word, ber_);
+    }
+    const uint64_t first = index * dsn::kWordBits;
+    for (auto it = flip_bits_.lower_bound(first); it != flip_bits_.end() && *it < first + dsn::kWordBits; ++it)
+      word.flip_bit(static_cast<int>(*it - first));
+  }
+
+ private:
+  Bench& bench_;
+  double ber_;
+  bool own_errors_;
+  dsn::Channel channel_;
+  std::vector<std::unique_ptr<FarEnd>> far_;
+  std::set<uint64_t> flip_bits_;
+};
+
+// What the model delivers after each flush, for the seam counts
+struct SeamLog {
+  std::vector<uint64_t> flushes;
+  std::vector<std::pair<uint64_t, uint8_t>> expected;  // cycle and tuser
+};
+
+void watch_seams(Bench& b, SeamLog& log) {
+  b.each_cycle = [&b, &log] {
+    const uint64_t flushes = b.model->counters().flushes;
+    while (log.flushes.size() < flushes) log.flushes.push_back(b.cycle());
+  };
+  b.on_expected = [&log](const ClientOut& out) { log.expected.emplace_back(out.cycle, out.user); };
+}
+
+// The old chain's words that depart after the flush of a switch keep the protection and
+// flags of their blocks, while the new chain's first blocks arrive with the same numbers.
+// Each switch must have such words, or the test has missed its case.
+void check_seams(Result& r, Bench& b, const Splice& splice, const SeamLog& log) {
+  const uint64_t latency = b.model->config().latency + b.model->config().d_rx;
+  for (size_t chain = 0; chain < splice.chains(); ++chain) {
+    const uint64_t bit = splice.first_bit(static_cast<int>(chain));
+    if (!b.line.has_arrived(bit)) {
+      r.fail("switch %zu: its first line word never arrived", chain + 1);
+      continue;
+    }
+    const uint64_t arrival = b.line.arrival_of_bit(bit);
+    const auto flush = std::lower_bound(log.flushes.begin(), log.flushes.end(), arrival);
+    if (flush == log.flushes.end() || *flush > arrival + 12 * kFrame) {
+      r.fail("switch %zu: no flush in the model within 12 frames", chain + 1);
+      continue;
+    }
+    uint64_t kept = 0;
+    uint64_t kept_flagged = 0;
+    uint64_t released = 0;
+    for (const auto& word : log.expected) {
+      if (word.first <= *flush + b.model->config().d_rx || word.first > arrival + latency) continue;
+      if (word.second & dsn::kUserUnprotected) {
+        ++released;
+      } else {
+        ++kept;
+        kept_flagged += (word.second & dsn::kUserUncorrectable) != 0;
+      }
+    }
+    r.note("switch %zu: flush %llu cycles after the first new word; old words after it: %llu kept their "
+           "protection (%llu flagged uncorrectable), %llu unprotected",
+           chain + 1, static_cast<unsigned long long>(*flush - arrival), static_cast<unsigned long long>(kept),
+           static_cast<unsigned long long>(kept_flagged), static_cast<unsigned long long>(released));
+    r.check(kept > 0, "switch %zu: no protected word of the old chain departs after the flush", chain + 1);
+  }
+}
+
+// Far-end changes at one word a cycle. A new chain locks about six frames after it takes
+// the line at the old position and two to seven at a new one, and its lock's first frame
+// then carries the MFAS that the departing words had ten frames before (L = 2,541 cycles
+// is 9.96 frame times). So a new chain that starts ten frames behind the old one brings
+// its first blocks in while the old blocks of the same numbers depart. The stall
+// patterns go into the two old blocks that hold the starts of the frames ten and eight
+// before the flush, which are frozen when it comes.
+void seam_run(Result& r, const RunOptions& o, double ber, const std::vector<Switch>& plan, int first_frames,
+              bool four_lanes = false) {
+  Bench b(r, o, (first_frames + 40 * plan.size() + 60) * kFrame * 4);
+  if (four_lanes) {
+    LaneSetup setup;
+    setup.ber = ber;
+    lanes_start(b, setup);
+  } else {
+    loop_start(b, ber);
+  }
+  // With four lanes the line takes its errors after the far end's words
+  Splice splice(b, ber, !four_lanes);
+  int chain = -1;
+  for (const Switch& change : plan) {
+    // The flush comes four frames after the switch, or one after five bad FAS
+    const int flush_after = change.fas_loss ? 1 : 4;
+    for (int back : {10 - flush_after, 8 - flush_after}) {
+      const int64_t frame = change.old_mfas - back;
+      splice.add_stall(chain, frame * dsn::kSlotsPerFrame / dsn::kBlockSize);
+    }
+    if (change.fas_loss)
+      for (int back = 1; back <= 5; ++back) splice.add_bad_fas(chain, change.old_mfas - back);
+    splice.add(change);
+    ++chain;
+  }
+  b.line.corrupt = [&splice](uint64_t index, Word& word) { splice.apply(index, word); };
+  SeamLog log;
+  watch_seams(b, log);
+
+  const uint64_t last_bit = splice.first_bit(chain) + 30ull * dsn::kFrameBits;
+  b.run_until([&] { return b.line.has_arrived(last_bit); }, (first_frames + 40 * plan.size() + 40) * kFrame,
+              "thirty frames of the last far end");
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked on the last far end: STATUS 0x%02x", status);
+  const dsn::RxStatus model_status = b.model->status();
+  r.check(model_status.in_frame && model_status.mf_locked, "model not locked on the last far end");
+  b.each_cycle = nullptr;
+  finish_loop(r, b, false);
+  b.on_expected = nullptr;
+  check_seams(r, b, splice, log);
+  r.note("model: %llu flushes, %llu cut periods, %llu OOF events",
+         static_cast<unsigned long long>(b.model->counters().flushes),
+         static_cast<unsigned long long>(b.model->counters().cut_periods),
+         static_cast<unsigned long long>(b.model->counters().oof_events));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// Restarts at the frame position of the old chain. The third one jumps to MFAS 232 so
+// that the fourth comes at MFAS 8 of the next multiframe, where the new chain locks at
+// MFAS 254 and 0 and its blocks 127, 0 and 1 meet the departing ones of the same numbers.
+const std::vector<Switch> kRestarts = {{40, 30}, {54, 44}, {68, 232}, {263, 253}, {277, 12}};
+
+// Realignments to a new bit position, each with a new chain. After five bad FAS the
+// new position is confirmed one frame after the switch while the old frames are still in
+// lock, so the old frame that the seam cuts is delivered up to the seam. In the last
+// switch the old frames' MFAS take the lock away first.
+const std::vector<Switch> kRealigns = {{40, 30, 1, true}, {54, 44, 4000, true}, {68, 58, 301, false}};
+
+void test_seam_restarts_ber0(Result& r, const RunOptions& o) { seam_run(r, o, 0.0, kRestarts, 40); }
+void test_seam_restarts_1p5e3(Result& r, const RunOptions& o) { seam_run(r, o, 1.5e-3, kRestarts, 40); }
+void test_seam_realign_ber0(Result& r, const RunOptions& o) { seam_run(r, o, 0.0, kRealigns, 40); }
+void test_seam_realign_1p5e3(Result& r, const RunOptions& o) { seam_run(r, o, 1.5e-3, kRealigns, 40); }
+void test_seam_lanes_restarts_ber0(Result& r, const RunOptions& o) { seam_run(r, o, 0.0, kRestarts, 40, true); }
+void test_seam_lanes_restarts_1p5e3(Result& r, const RunOptions& o) { seam_run(r, o, 1.5e-3, kRestarts, 40, true); }
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -491,6 +754,12 @@ const std::vector<TestCase>& fault_test_cases() {
       {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
       {"fas_image_payload", test_fas_image_payload, Set::kCi},
       {"rs_image_leave", test_rs_image_leave, Set::kCiFull},
+      {"seam_restarts_ber0", test_seam_restarts_ber0, Set::kCiLite},
+      {"seam_restarts_1.5e-3", test_seam_restarts_1p5e3, Set::kCiFull},
+      {"seam_realign_ber0", test_seam_realign_ber0, Set::kCiLite},
+      {"seam_realign_1.5e-3", test_seam_realign_1p5e3, Set::kCiFull},
+      {"seam_lanes_restarts_ber0", test_seam_lanes_restarts_ber0, Set::kLong},
+      {"seam_lanes_restarts_1.5e-3", test_seam_lanes_restarts_1p5e3, Set::kLong},
   };
   return cases;
 }

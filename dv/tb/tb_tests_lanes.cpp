@@ -19,18 +19,6 @@ constexpr uint32_t kFlags = dsn::kUserUncorrectable | dsn::kUserUnprotected;
 constexpr uint64_t kLaneWordBits = dsn::kLaneBits;
 constexpr uint64_t kSkewLimit = 64;
 
-using Order = std::array<int, 4>;
-using Skews = std::array<uint64_t, 4>;
-
-struct LaneSetup {
-  Order order = {0, 1, 2, 3};
-  Skews skew = {0, 0, 0, 0};        // bits
-  std::vector<Pattern> valid;        // one per physical lane, every cycle when empty
-  double ber = 0;
-  bool model = true;
-  uint32_t latency = 0;              // LATENCY.L to write, the default when 0
-};
-
 std::string order_text(const Order& order) {
   char text[32];
   std::snprintf(text, sizeof text, "%d%d%d%d", order[0], order[1], order[2], order[3]);
@@ -104,43 +92,6 @@ void check_deskew_regs(Result& r, Bench& b, const char* when, int skew_slack = 0
   if (s.locked)
     r.check(std::abs(static_cast<int>(regs.skew) - s.skew) <= skew_slack, "%s: DESKEW_SKEW %u, model %d lane words",
             when, regs.skew, s.skew);
-}
-
-// Four-lane mode from power-on: LANE_MODE is written and taken as the receive
-// datapath leaves its soft reset
-void lanes_start(Bench& b, const LaneSetup& s) {
-  Result& r = b.result;
-  b.tx_ready = Pattern::never();
-  b.power_on();
-  b.read_build();
-  b.set_rx_force(2);
-  b.write(DSN_REG_LANE_MODE, DSN_LANE_MODE_FOUR_LANE_MASK);
-  if (s.latency) b.write(DSN_REG_LATENCY, s.latency);
-  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
-  b.write(DSN_REG_CTRL, 0);
-  b.run(4);
-  b.read_build();
-  const uint32_t mode = b.read(DSN_REG_LANE_MODE);
-  r.check((mode & ~DSN_LANE_MODE_DELAY_MASK) == (DSN_LANE_MODE_FOUR_LANE_MASK | DSN_LANE_MODE_ACTIVE_MASK),
-          "LANE_MODE reads 0x%08x after the receive reset, four lanes in use expected", mode);
-  b.deskew_delay = (mode & DSN_LANE_MODE_DELAY_MASK) >> DSN_LANE_MODE_DELAY_SHIFT;
-
-  b.line.set_four_lanes(true);
-  b.line.set_lane_order(s.order);
-  for (int p = 0; p < 4; ++p) {
-    b.line.set_lane_skew(p, s.skew[p]);
-    if (!s.valid.empty()) b.line.set_lane_pattern(p, s.valid[p]);
-  }
-  b.line.set_ber(s.ber);
-  b.client.set_pattern(Pattern::always());
-  b.tx_ready = Pattern::always();
-  if (s.model) {
-    b.start_rx_model(b.rx_config());
-  } else {
-    b.deskew = std::make_unique<dsn::DeskewModel>();
-    b.rule.set_delay(b.latency + b.d_rx + b.deskew_delay);
-  }
-  b.rule.set_warmup_frames(warmup_for(s.ber));
 }
 
 // Client words that left with wrong data and neither flag
@@ -808,6 +759,43 @@ void test_lanes_image_leave(Result& r, const RunOptions& o) {
 }
 
 }  // namespace
+
+// Four-lane mode from power-on: LANE_MODE is written and taken as the receive
+// datapath leaves its soft reset
+void lanes_start(Bench& b, const LaneSetup& s) {
+  Result& r = b.result;
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  b.set_rx_force(2);
+  b.write(DSN_REG_LANE_MODE, DSN_LANE_MODE_FOUR_LANE_MASK);
+  if (s.latency) b.write(DSN_REG_LATENCY, s.latency);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.read_build();
+  const uint32_t mode = b.read(DSN_REG_LANE_MODE);
+  r.check((mode & ~DSN_LANE_MODE_DELAY_MASK) == (DSN_LANE_MODE_FOUR_LANE_MASK | DSN_LANE_MODE_ACTIVE_MASK),
+          "LANE_MODE reads 0x%08x after the receive reset, four lanes in use expected", mode);
+  b.deskew_delay = (mode & DSN_LANE_MODE_DELAY_MASK) >> DSN_LANE_MODE_DELAY_SHIFT;
+
+  b.line.set_four_lanes(true);
+  b.line.set_lane_order(s.order);
+  for (int p = 0; p < 4; ++p) {
+    b.line.set_lane_skew(p, s.skew[p]);
+    if (!s.valid.empty()) b.line.set_lane_pattern(p, s.valid[p]);
+  }
+  b.line.set_ber(s.ber);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  if (s.model) {
+    b.start_rx_model(b.rx_config());
+  } else {
+    b.deskew = std::make_unique<dsn::DeskewModel>();
+    b.rule.set_delay(b.latency + b.d_rx + b.deskew_delay);
+  }
+  b.rule.set_warmup_frames(warmup_for(s.ber));
+}
 
 const std::vector<TestCase>& lane_test_cases() {
   static const std::vector<TestCase> cases = {

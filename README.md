@@ -148,5 +148,6 @@ runner fails on any other failure and on a listed test that passes.
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
 | Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` (long set) fails on the lite build: all 11,361 client words match the model and no payload error falls between the warm-up and the last five blocks, but the run ends with LOF still set, no multiframe lock and overruns counted (`dv/tb/known_issues.txt`). Its cause is not known yet, and the full build was not run. |
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
+| Seams of a new lock | `seam_realign_ber0` and `seam_realign_1.5e-3` fail on both builds. When the receiver confirms a new position while the old frames are still in multiframe lock, an old block that is not frozen at the flush keeps its protection and row flags, and at the seam the design delivers 32 words that the specification does not give and leaves out the first frame of the new lock. `seam_lanes_restarts_ber0` and `seam_lanes_restarts_1.5e-3` (long set) fail on both builds, because in four-lane mode every far-end restart delivers one frame more than the model. The specification does not say at which word a locked deskew unit compares each lane's MFAS copy, and the model compares them at word 191 (`dv/tb/known_issues.txt`). |
 | Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
