@@ -11,7 +11,7 @@ memory_map
 sim -clock clk -resetn rst_n -rstlen 2 -n 1 -w
 
 [match *]
-gold-nomatch s4_frame
+gold-nomatch s4_frame_tag
 gold-nomatch s4_valid
 gold-nomatch rs_first
 gold-nomatch rs_last
