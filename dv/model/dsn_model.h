@@ -301,9 +301,13 @@ class BlockEncoder {
   const BchCodec& code_;
 };
 
+// DEC_CFG limits: PASSES 0 acts as 1 and above 8 as 8, VETO_PASSES acts as at most 2
+constexpr int kMaxPasses = 8;
+constexpr int kMaxVetoPasses = 2;
+
 struct WindowConfig {
-  int passes = 4;         // P
-  int veto_passes = 2;    // passes of a period with the crossing veto, at most one below the passes run
+  int passes = 4;         // P, DEC_CFG.PASSES as written
+  int veto_passes = 2;    // passes of a period with the crossing veto, at most 2 and one below the passes run
   // Newest block live but complete after C_LATE. With passes of 3 or more the
   // period runs passes - 1 passes and vetoes at most passes - 2 of them.
   bool one_pass_fewer = false;
@@ -488,8 +492,8 @@ struct RxConfig {
   int c_late = 64;            // C_LATE
   int f_lead = 6;             // F_LEAD
   int t_stop = 256;           // T_STOP
-  int passes = 4;             // DEC_CFG.PASSES
-  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1, or passes - 2 in a shortened period
+  int passes = 4;             // DEC_CFG.PASSES, 0 acts as 1 and 9 to 15 as 8
+  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most 2 and at most passes - 1 (passes - 2 shortened)
   int g_max = 320;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;

@@ -720,7 +720,7 @@ struct RxModel::Impl {
     Period p;
     p.start = cycle;
     p.newest = new_block - 1;
-    p.passes = std::max(1, passes_reg);
+    p.passes = passes_reg;
     p.veto = veto_reg;
     periods.push_back(p);
   }

@@ -47,7 +47,8 @@ uint32_t row_state(const BchCodec& code, const BitMatrix& block, int c) {
 // Passes of the period. A late newest block takes a pass off only when P is 3 or
 // more, because a shorter period fits T_ISSUE anyway.
 int period_passes(const WindowConfig& config) {
-  return config.one_pass_fewer && config.passes >= 3 ? config.passes - 1 : config.passes;
+  const int passes = std::clamp(config.passes, 1, kMaxPasses);
+  return config.one_pass_fewer && passes >= 3 ? passes - 1 : passes;
 }
 
 }  // namespace
@@ -204,9 +205,11 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
   Slot* older = find(set - 1);
   const int n = code_.half();
   const int lanes = config_.lanes;
-  // The last pass of the period, shortened or not, is never vetoed, so it can undo
-  // a miscorrection of set k in pass 1
-  const bool veto_on = pass < std::min(config_.veto_passes, period_passes(config_) - 1);
+  // At most two passes are vetoed, and never the last pass of the period, shortened
+  // or not. When G_MAX ends the period inside pass 3, that pass still reaches sets
+  // d = 2 and 0 and can undo a miscorrection of set k in pass 1.
+  const int vetoed = std::min({config_.veto_passes, kMaxVetoPasses, period_passes(config_) - 1});
+  const bool veto_on = pass < vetoed;
   auto captured = [&](int64_t s, int comp, bool& zero) {
     auto it = capture_.find(s);
     if (it == capture_.end()) return false;

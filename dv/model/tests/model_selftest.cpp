@@ -5,8 +5,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <map>
+#include <memory>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "dsn_model.h"
@@ -560,14 +563,16 @@ void test_window_vetoes() {
     bool fewer;
     bool fixed;
   };
-  // VETO_PASSES acts as at most one below the passes the period runs, so its last
-  // pass fixes the codeword. A late newest block takes a pass off only at P of 3 or
-  // more (P = 2 keeps two passes and one veto pass), and then the cap is P - 2.
+  // VETO_PASSES acts as at most 2 and at most one below the passes the period runs,
+  // so pass 3 or the last pass fixes the codeword. A late newest block takes a pass
+  // off only at P of 3 or more (P = 2 keeps two passes and one veto pass), and then
+  // the cap is P - 2.
   for (const Case& cs : {Case{1, 1, false, true}, Case{1, 0, false, true}, Case{2, 1, false, true},
                          Case{2, 2, false, true}, Case{3, 8, false, true}, Case{3, 1, true, true},
                          Case{3, 2, true, true}, Case{1, 1, true, true}, Case{2, 1, true, true},
                          Case{2, 8, true, true}, Case{4, 2, true, true}, Case{4, 8, true, true},
-                         Case{4, 3, false, true}}) {
+                         Case{4, 3, false, true}, Case{4, 4, false, true}, Case{5, 3, true, true},
+                         Case{8, 8, false, true}, Case{8, 15, true, true}}) {
     WindowConfig wc;
     wc.passes = cs.passes;
     wc.veto_passes = cs.veto;
@@ -586,7 +591,7 @@ void test_window_vetoes() {
     std::string why;
     const bool inv = win.check_invariant(&why);
     const int run = cs.fewer && cs.passes >= 3 ? cs.passes - 1 : cs.passes;
-    const int vetoed = std::min(cs.veto, run - 1);
+    const int vetoed = std::min({cs.veto, 2, run - 1});
     check(zero_before && fixed == cs.fixed && inv && st.passes_run == vetoed + 1 &&
               st.veto_crossing == static_cast<int>(column_word.size()) * vetoed,
           "crossing veto, P = " + std::to_string(cs.passes) + (cs.fewer ? " less one" : "") + ", veto passes " +
@@ -691,6 +696,147 @@ void test_window_vetoes() {
     check(!st.budget_hit && st.corrected >= 1 && fixed[0] && fixed[1] && fixed[2],
           "the same errors are corrected when the budget does not bind");
   }
+}
+
+// PASSES 0 acts as 1 and 9 to 15 act as 8. A stall pattern in B_1 never decodes,
+// so every period runs all its passes.
+void test_passes_clamp() {
+  const BchCodec& code = BchCodec::formal();
+  const int n = code.half();
+  BlockEncoder enc(code);
+  std::vector<BitMatrix> blocks;
+  Xoshiro256 rng(named_seed("passes clamp"));
+  for (int k = 0; k < 4; ++k) {
+    BitMatrix b(n);
+    for (int r = 0; r < n; ++r)
+      for (int c = 0; c < code.row_info_bits(); ++c) b.set(r, c, rng.next() & 1);
+    enc.encode(k ? &blocks.back() : nullptr, b);
+    blocks.push_back(b);
+  }
+  for (int r : {2, 5, 9})
+    for (int c : {1, 6, 12}) blocks[1].flip(r, c);
+  for (auto [passes, fewer, expected] : {std::tuple{0, false, 1}, {1, false, 1}, {8, false, 8}, {9, false, 8},
+                                         {15, false, 8}, {9, true, 7}, {15, true, 7}}) {
+    WindowConfig wc;
+    wc.passes = passes;
+    wc.one_pass_fewer = fewer;
+    wc.lanes = 4;
+    StaircaseWindow win(code, wc);
+    for (int k = 0; k < 4; ++k) win.add_block(k, blocks[k], k == 0);
+    const PeriodStats st = win.run_period(3);
+    check(st.passes_run == expected && !st.budget_hit && !st.early_stop,
+          "PASSES " + std::to_string(passes) + (fewer ? " less one" : "") + " runs " +
+              std::to_string(st.passes_run) + " passes, " + std::to_string(expected) + " expected");
+  }
+}
+
+// Stall patterns of 4 rows and 4 columns, one stall row and one stall column in
+// each of the 32 groups of every block, so that every group of every live set
+// stays nonzero. A pass then counts 128 groups and G_MAX = 320 ends the period in
+// pass 3, after sets d = 2 and 0. With DEC_CFG 0x34 a row of the newest block that
+// pass 1 miscorrects to zero must be undone by pass 3 of the next period.
+constexpr int kStallRowOffset = 7;
+constexpr int kStallColumnOffset = 11;
+constexpr int kMiscorrectedRow = 16 * 9 + 14;
+// Five errors of a weight-8 codeword in the row half; the decoder adds the other three
+const std::vector<int> kRowErrors = {228, 275, 338, 353, 372};
+const std::vector<int> kRowMiscorrection = {446, 474, 509};
+
+void add_stall_patterns(BitMatrix& block) {
+  for (int group = 0; group < 32; ++group)
+    for (int other = group & ~3; other < (group & ~3) + 4; ++other)
+      block.flip(16 * group + kStallRowOffset, 16 * other + kStallColumnOffset);
+}
+
+void test_veto_cap_stall() {
+  const BchCodec& code = BchCodec::production();
+  const int n = code.half();
+
+  // The eight row bits form a codeword of the component code, extra checks included
+  std::vector<uint8_t> word(code.length(), 0);
+  for (int column : kRowErrors) word[n + column] = 1;
+  const uint32_t five = code.state(word);
+  for (int column : kRowMiscorrection) word[n + column] = 1;
+  const BchResult miscorrection = code.decode(five);
+  bool three_flips = miscorrection.status == DecStatus::kCorrected && miscorrection.count == 3;
+  for (int i = 0; three_flips && i < 3; ++i) three_flips &= miscorrection.position[i] == n + kRowMiscorrection[i];
+  check(code.state(word) == 0 && three_flips,
+        "row bits 228, 275, 338, 353, 372, 446, 474, 509 form a codeword and five of them decode to the other three (" +
+            describe(miscorrection) + ")");
+
+  // Four errors of a stall component always fail
+  std::vector<uint8_t> stall(code.length(), 0);
+  for (int other = 0; other < 4; ++other) stall[n + 16 * other + kStallColumnOffset] = 1;
+  const BchResult stall_result = code.decode(code.state(stall));
+  check(stall_result.status != DecStatus::kCorrected, "a stall row of four errors does not decode (" +
+                                                          describe(stall_result) + ")");
+
+  WindowConfig wc;
+  wc.passes = 4;
+  wc.veto_passes = 3;
+  BlockPipeline pipe(code, wc);
+  BlockEncoder enc(code);
+  Xoshiro256 rng(named_seed("veto cap stall"));
+  constexpr int kBlocks = 16;
+  constexpr int64_t kMiscorrectedBlock = 7;
+  std::map<int64_t, BitMatrix> sent;
+  BitMatrix previous(n);
+  bool budget_in_pass_3 = true;
+  bool miscorrected = false;
+  bool undone = false;
+  int crossing_vetoes = 0;
+  uint64_t stall_rows_flagged = 0, unflagged_wrong = 0, wrong_rows = 0;
+  bool flags_valid = true;
+  auto score = [&](const DepartedBlock& d) {
+    if (d.index >= kBlocks) return;
+    flags_valid &= d.flags_valid;
+    for (int r = 0; r < n; ++r) {
+      bool wrong = false;
+      for (int c = 0; c < n && !wrong; ++c) wrong = d.bits.get(r, c) != sent[d.index].get(r, c);
+      wrong_rows += wrong;
+      unflagged_wrong += wrong && !d.flags[r];
+      stall_rows_flagged += r % 16 == kStallRowOffset && d.flags[r];
+    }
+  };
+  for (int64_t k = 0; k < kBlocks + 5; ++k) {
+    BitMatrix block(n);
+    for (int r = 0; r < n; ++r)
+      for (int c = 0; c < code.row_info_bits(); ++c) block.set(r, c, rng.next() & 1);
+    enc.encode(k == 0 ? nullptr : &previous, block);
+    previous = block;
+    sent[k] = block;
+    BitMatrix received = block;
+    if (k < kBlocks) add_stall_patterns(received);
+    if (k == kMiscorrectedBlock)
+      for (int column : kRowErrors) received.flip(kMiscorrectedRow, column);
+    for (const DepartedBlock& d : pipe.push(received)) score(d);
+
+    const PeriodStats& st = pipe.last_period();
+    const StaircaseWindow& window = pipe.window();
+    auto row_wrong = [&] {
+      for (int c = 0; c < n; ++c)
+        if (window.bits(kMiscorrectedBlock).get(kMiscorrectedRow, c) != sent[kMiscorrectedBlock].get(kMiscorrectedRow, c))
+          return true;
+      return false;
+    };
+    if (k >= 4 && k < kBlocks) budget_in_pass_3 &= st.budget_hit && st.passes_run == 3;
+    if (k == kMiscorrectedBlock)
+      miscorrected = window.state(kMiscorrectedBlock, kMiscorrectedRow) == 0 && row_wrong();
+    if (k == kMiscorrectedBlock + 1) {
+      undone = !row_wrong() && window.state(kMiscorrectedBlock, kMiscorrectedRow) == 0;
+      crossing_vetoes = st.veto_crossing;
+    }
+  }
+  for (const DepartedBlock& d : pipe.drain()) score(d);
+  check(budget_in_pass_3, "stall patterns in every group: G_MAX ends every full period inside pass 3");
+  check(miscorrected, "DEC_CFG 0x34: pass 1 miscorrects the row of the newest block to zero");
+  check(undone && crossing_vetoes >= 2 * 8,
+        "DEC_CFG 0x34: pass 3 of the next period undoes the miscorrection (" + std::to_string(crossing_vetoes) +
+            " crossing vetoes in that period)");
+  check(flags_valid && unflagged_wrong == 0 && stall_rows_flagged == 32u * kBlocks,
+        "stall patterns at DEC_CFG 0x34: " + std::to_string(wrong_rows) + " wrong rows, " +
+            std::to_string(unflagged_wrong) + " without a flag, " + std::to_string(stall_rows_flagged) +
+            " stall rows flagged");
 }
 
 // Skipping groups that only hold failed states must leave every period's
@@ -1880,6 +2026,8 @@ int main() {
   test_rs();
   test_window();
   test_window_vetoes();
+  test_passes_clamp();
+  test_veto_cap_stall();
   test_group_skip(BchCodec::production(), "t=3 at 4.5e-3", 12, 4.5e-3, 384);
   test_group_skip(BchCodec::production(), "t=3 at 4.5e-3, G_MAX 60", 12, 4.5e-3, 60);
   test_group_skip(BchCodec::formal(), "t=2 at 2e-2", 60, 2e-2, 384);
