@@ -171,6 +171,12 @@ struct RxModel::Impl {
   bool lanes_released = false;
   bool release_pending = false;
 
+  // Watchdog: word 0s counted in frame since the confirming FAS, and the passes
+  // that may still set the count back, with the cycles in which they count
+  std::vector<uint64_t> watchdog_starts;
+  std::vector<DecodeResult> watchdog_passes;
+  bool confirming_start = false;  // the next word 0 is that of the confirming FAS
+
   // Multiframe lock
   bool mf_locked = false;
   bool last_mfas_valid = false;
@@ -252,6 +258,7 @@ struct RxModel::Impl {
     uint64_t first_departure = UINT64_MAX;  // known once its first word has left
     std::vector<uint8_t> flags;
     bool chain_start = false;
+    bool gives_result = false;       // decoded after a decoded block or a chain start
     bool unknown_mode = false;       // a word arrived while the mode was unknown
     bool departed_early = false;     // a word departed before the block was complete
     bool frozen = false;
@@ -418,6 +425,7 @@ struct RxModel::Impl {
   void force_out_of_frame() {
     if (in_frame) ++counters.oof_events;
     clear_failures();
+    restart_watchdog();
     in_frame = false;
     have_position = false;
     bad_fas = 0;
@@ -432,6 +440,8 @@ struct RxModel::Impl {
     const bool same = have_position && b >= frame_bit && (b - frame_bit) % kFrameBits == 0;
     in_frame = true;
     bad_fas = 0;
+    restart_watchdog();
+    confirming_start = true;
     if (same) {
       clear_failures();
       return;
@@ -545,8 +555,18 @@ struct RxModel::Impl {
     // the FAS is the fifth bad one.
     if (in_frame) {
       const bool undecodable = !cfg.four_lane && failures_reached(cycle);
+      const bool no_pass = watchdog_expired(cycle);
+      if (no_pass) {
+        ++counters.watchdog_exits;
+        restart_watchdog();
+        if (cfg.four_lane && !lanes_released) {
+          lanes_released = true;
+          release_pending = true;
+        }
+      }
       const int errors = __builtin_popcountll((extract_bits(raw_aligned, raw_aligned, 0, kFasBits)) ^ kFasValue);
-      bool leave = undecodable;
+      const bool exit_by_decoding = undecodable || (no_pass && !cfg.four_lane);
+      bool leave = exit_by_decoding;
       if (errors <= cfg.fas_tolerance) {
         bad_fas = 0;
       } else if (++bad_fas >= cfg.oof_frames) {
@@ -557,8 +577,9 @@ struct RxModel::Impl {
         ++counters.oof_events;
         if (undecodable) ++counters.decode_exits;
         clear_failures();
+        restart_watchdog();
         candidates.clear();
-        search_from = undecodable ? frame_bit + kFasBits : raw_count * kWordBits;
+        search_from = exit_by_decoding ? frame_bit + kFasBits : raw_count * kWordBits;
       }
     }
 
@@ -698,6 +719,8 @@ struct RxModel::Impl {
     // decodable through its row set, so it is not decoded
     b.decoded = whole(g) && previous_ok && !b.departed_early &&
                 b.complete_arrival + cfg.f_lead < b.first_arrival + latency;
+    auto previous = blocks.find(g - 1);
+    b.gives_result = b.decoded && (chain || (previous != blocks.end() && previous->second.decoded));
     b.chain_start = chain;
     if (newest_added >= 0 && g != newest_added + 1) throw std::runtime_error("block order");
     window.add_block(g, b.bits, chain, b.decoded);
@@ -856,6 +879,7 @@ struct RxModel::Impl {
   void add_result(uint64_t cycle, int lag, bool fail, bool rs) {
     ++(fail ? counters.decode_failures : counters.decode_passes);
     if (!in_frame) return;
+    if (!fail) watchdog_passes.push_back(DecodeResult{cycle, lag, fail, rs});
     auto at = results.end();
     while (at != results.begin() && (at - 1)->cycle > cycle) --at;
     // A block and an RS frame counted in one cycle, around a mode switch, are one
@@ -908,6 +932,55 @@ struct RxModel::Impl {
     return run >= cfg.fail_limit;
   }
 
+  void restart_watchdog() {
+    watchdog_starts.clear();
+    watchdog_passes.clear();
+    confirming_start = false;
+  }
+
+  // Counts the word 0 that arrives in cycle t and tells whether it is the limit-th
+  // since the last pass. A pass in cycle t is counted first. The model counts each
+  // pass in its own cycle; where a pass counted as late as its bound allows would
+  // change the answer, the frame start is counted as unsure.
+  bool watchdog_expired(uint64_t t) {
+    if (confirming_start) {
+      confirming_start = false;
+      return false;
+    }
+    watchdog_starts.push_back(t);
+    uint64_t own = 0, sure = 0;
+    bool have_own = false, have_sure = false;
+    for (const DecodeResult& pass : watchdog_passes) {
+      if (pass.cycle <= t && (!have_own || pass.cycle > own)) {
+        own = pass.cycle;
+        have_own = true;
+      }
+      if (pass.cycle + pass.lag < t && (!have_sure || pass.cycle > sure)) {
+        sure = pass.cycle;
+        have_sure = true;
+      }
+    }
+    auto since = [&](bool have, uint64_t cycle) {
+      if (!have) return watchdog_starts.size();
+      return static_cast<size_t>(std::count_if(watchdog_starts.begin(), watchdog_starts.end(),
+                                               [cycle](uint64_t start) { return start > cycle; }));
+    };
+    const size_t limit = static_cast<size_t>(cfg.watchdog_frames);
+    const bool expired = since(have_own, own) >= limit;
+    if (expired != (since(have_sure, sure) >= limit)) ++counters.decode_unsure;
+
+    // Word 0s before a pass that is sure by now no longer count
+    if (have_sure) {
+      watchdog_starts.erase(std::remove_if(watchdog_starts.begin(), watchdog_starts.end(),
+                                           [sure](uint64_t start) { return start <= sure; }),
+                            watchdog_starts.end());
+      watchdog_passes.erase(std::remove_if(watchdog_passes.begin(), watchdog_passes.end(),
+                                           [sure](const DecodeResult& pass) { return pass.cycle < sure; }),
+                            watchdog_passes.end());
+    }
+    return expired;
+  }
+
   // Line stops -------------------------------------------------------------------
 
   // The line is stopped from the T_STOP-th cycle in a row without an aligned
@@ -952,7 +1025,10 @@ struct RxModel::Impl {
       b.clean &= f == 0;
       nonzero += f != 0;
     }
-    add_result(freeze_cycle, cfg.block_result_lag, nonzero >= cfg.fail_rows, false);
+    if (b.gives_result)
+      add_result(freeze_cycle, cfg.block_result_lag, nonzero >= cfg.fail_rows, false);
+    else
+      ++counters.decode_no_result;
   }
 
   // Row flags and protection are taken F_LEAD cycles before the first word of

@@ -1492,6 +1492,91 @@ void test_link_fas_image() {
             std::to_string(far_end) + " client words of the far end");
 }
 
+// The same image with a constant byte in place of the MFAS never locks the multiframe,
+// so nothing is decoded and the failure count never moves. The watchdog leaves the
+// image at its limit-th word 0 after the confirming FAS. The limit is cut from 1,024
+// to 40 here to keep the run short.
+void test_link_fas_image_watchdog() {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = kOhBytes + kImageWord * kWordBytes;
+  constexpr int kLimit = 40;
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  const std::vector<uint8_t>& key = scrambler_keystream_bytes();
+  RxConfig rc = staircase_config();
+  rc.watchdog_frames = kLimit;
+  Link link(rc, "fas image watchdog");
+  int last_on_image = -1;
+  int true_from = -1;
+  for (int f = 0; f < kLimit + 30; ++f) {
+    std::vector<Word> payload(kPayloadWords);
+    for (Word& w : payload)
+      for (uint64_t& x : w.w) x = link.data.next();
+    for (int i = 0; i < 6; ++i) payload[kImageWord].set_byte(i, key[kImageByte + i] ^ fas[i]);
+    payload[kImageWord].set_byte(6, key[kImageByte + 6] ^ key[6] ^ 0x5A);
+    link.sent.push_back(payload);
+    const FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
+    for (int i = f == 0 ? 2 : 0; i < kFrameWords; ++i) link.push_word(line[i]);
+    const RxStatus st = link.rx.status();
+    if (st.in_frame && st.bit_offset == 128) last_on_image = f;
+    if (st.in_frame && st.mf_locked && st.bit_offset == 0 && true_from < 0) true_from = f;
+  }
+  link.finish();
+  const Counters k = link.rx.counters();
+  const RxStatus st = link.rx.status();
+  // Image confirmed in frame 1, its word 0s counted from frame 2, the limit-th in frame
+  // kLimit + 1. The true FAS is a candidate in the next frame, confirms in the one
+  // after, and that frame and the next lock the multiframe.
+  check(last_on_image == kLimit && true_from == kLimit + 4 && st.in_frame && st.mf_locked && st.bit_offset == 0 &&
+            k.watchdog_exits == 1 && k.decode_exits == 0 && k.decode_passes + k.decode_failures > 0 &&
+            k.oof_events == 1 && k.decode_unsure == 0,
+        "FAS image with a constant MFAS byte: in frame on it up to frame " + std::to_string(last_on_image) +
+            ", locked on the true FAS from frame " + std::to_string(true_from) + ", watchdog exits " +
+            std::to_string(k.watchdog_exits) + ", decode exits " + std::to_string(k.decode_exits) + ", OOF " +
+            std::to_string(k.oof_events) + ", unsure " + std::to_string(k.decode_unsure));
+
+  // A pass sets the count back: the true frames at the same limit never leave
+  Link clean(rc, "watchdog clean");
+  for (int f = 0; f < kLimit * 3; ++f) clean.send(kPayloadWords, Mode::kStaircase);
+  clean.finish();
+  const Counters c = clean.rx.counters();
+  check(c.watchdog_exits == 0 && c.oof_events == 0 && c.decode_passes > 10,
+        "watchdog at 40 frames on true frames: " + std::to_string(c.decode_passes) + " passes, " +
+            std::to_string(c.watchdog_exits) + " watchdog exits");
+}
+
+// The line is held for 2,100 cycles from the middle of every other block, so those
+// blocks are not decoded, and the decoded blocks between them give no result
+void test_link_held_line() {
+  RxConfig rc = staircase_config();
+  Link link(rc, "held line");
+  link.ber = 4.5e-3;
+  // Line word of the middle of each held block
+  std::set<uint64_t> hold_words;
+  for (int64_t block = 10; block <= 36; block += 2) {
+    const int64_t slot = static_cast<int64_t>(kBlockSize) * block + kBlockSize / 2;
+    const int64_t frame = slot / kSlotsPerFrame;
+    hold_words.insert((static_cast<uint64_t>(frame) * kFrameWords * kWordBits +
+                       slot_bit_position(static_cast<int>(slot % kSlotsPerFrame), 0)) / kWordBits);
+  }
+  uint64_t hold_until = 0;
+  link.valid = [&](uint64_t cycle) {
+    if (hold_words.count(link.arrivals.size()) && hold_until == 0) hold_until = cycle + 2100;
+    if (cycle < hold_until) return false;
+    if (hold_until) {
+      hold_words.erase(link.arrivals.size());
+      hold_until = 0;
+    }
+    return true;
+  };
+  for (int f = 0; f < 84; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Counters k = link.rx.counters();
+  check(hold_words.empty() && k.decode_no_result >= 13 && k.oof_events == 0 && k.watchdog_exits == 0,
+        "line held inside every other block: " + std::to_string(k.decode_no_result) +
+            " decoded blocks without a result, " + std::to_string(k.decode_failures) + " failures, OOF " +
+            std::to_string(k.oof_events));
+}
+
 // A receiver forced to RS on a staircase stream finds every codeword uncorrectable, so
 // every frame fails. It leaves the position after four, finds the same FAS again with no
 // flush, and goes on so. The 600 cycles in which an RS result may be counted span
@@ -2042,6 +2127,8 @@ int main() {
   test_link_lof_half_decoded();
   test_link_fas_loss();
   test_link_fas_image();
+  test_link_fas_image_watchdog();
+  test_link_held_line();
   test_link_rs_undecodable();
   test_link_stop_and_overflow();
   test_link_line_stop();
