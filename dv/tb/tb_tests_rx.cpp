@@ -1444,6 +1444,101 @@ void test_veto_passes_cap(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
+// VETO_PASSES above 2 with G_MAX ending the period in pass 3
+
+// Every block from block 8 on carries eight stall patterns of 4 rows and 4 columns,
+// one stall row (offset 7) and one stall column (offset 11) in each of the 32
+// groups, so that every group of every live set stays nonzero. A pass then counts 128 groups and
+// G_MAX ends each period inside pass 3. Every fourth block also has five errors of
+// a weight-8 codeword in row 158, which pass 1 miscorrects to zero while the block
+// is newest. With DEC_CFG 0x34 only passes 1 and 2 are vetoed, so pass 3 of the
+// next period undoes the miscorrection.
+constexpr int kStallRowOffset = 7;
+constexpr int kStallColumnOffset = 11;
+constexpr int kMiscorrectedRow = 16 * 9 + 14;
+constexpr int kRowErrors[] = {228, 275, 338, 353, 372};
+// A block that freezes with every row component zero must come first, or no block
+// is ever protected and every word is flagged
+constexpr int64_t kFirstStallBlock = 8;
+
+void test_veto_cap_stall(Result& r, const RunOptions& o) {
+  constexpr uint32_t kDecCfg = 0x34;
+  const uint64_t frames = frames_scaled(o, 100);
+  Bench b(r, o, (frames + 60) * kFrame * 2);
+  start_with_dec_cfg(b, 0.0, kDecCfg);
+
+  // Line bit flips by receive line word
+  std::map<uint64_t, std::vector<int>> flips;
+  auto flip = [&](int64_t block, int row, int column) {
+    const uint64_t bit = stream_bit(b, block, row, column);
+    flips[bit / dsn::kWordBits].push_back(static_cast<int>(bit % dsn::kWordBits));
+  };
+  const int64_t blocks = static_cast<int64_t>((frames + 60) / 2);
+  std::vector<int64_t> miscorrected;
+  for (int64_t block = kFirstStallBlock; block < blocks; ++block) {
+    for (int group = 0; group < 32; ++group)
+      for (int other = group & ~3; other < (group & ~3) + 4; ++other)
+        flip(block, 16 * group + kStallRowOffset, 16 * other + kStallColumnOffset);
+    if (block >= kFirstStallBlock + 8 && block % 4 == 0 && block + 8 < static_cast<int64_t>(frames / 2)) {
+      for (int column : kRowErrors) flip(block, kMiscorrectedRow, column);
+      miscorrected.push_back(block);
+    }
+  }
+  uint64_t injected = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    auto it = flips.find(word);
+    if (it == flips.end()) return;
+    for (int bit : it->second) data.flip_bit(bit);
+    injected += it->second.size();
+  };
+
+  // Words that hold a bit of a miscorrected row
+  std::vector<std::pair<uint64_t, uint64_t>> rows;
+  for (int64_t block : miscorrected)
+    rows.emplace_back(stream_bit(b, block, kMiscorrectedRow, 0), stream_bit(b, block, kMiscorrectedRow, 477));
+  uint64_t row_words = 0, row_words_wrong = 0, row_words_flagged = 0;
+  WordTally tally;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    count_word(b, tally, out, place);
+    for (const auto& row : rows) {
+      if (!payload_overlaps(b.line, place, row.first, row.second)) continue;
+      ++row_words;
+      row_words_wrong += bit_errors(out.data, b.history.word(place.sequence)) != 0;
+      row_words_flagged += (out.user & kFlags) != 0;
+      break;
+    }
+  };
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  run_periods(r, b, frames, counters);
+  finish_exact(r, b, tally, model_words, counters);
+
+  const dsn::Counters c = b.model->counters();
+  r.note("%llu line bits flipped, %zu rows miscorrected in pass 1; model: %llu periods ended by G_MAX, %llu crossing "
+         "vetoes; %llu words in those rows, %llu wrong, %llu flagged",
+         static_cast<unsigned long long>(injected), miscorrected.size(), static_cast<unsigned long long>(c.budget_hits),
+         static_cast<unsigned long long>(c.vetoes_crossing), static_cast<unsigned long long>(row_words),
+         static_cast<unsigned long long>(row_words_wrong), static_cast<unsigned long long>(row_words_flagged));
+  r.check(b.read(DSN_REG_DEC_CFG) == kDecCfg, "DEC_CFG does not read back 0x%02x", kDecCfg);
+  r.check(tally.unflagged_wrong == 0, "%llu client words wrong without a flag (%llu bits)",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits));
+  r.check(tally.unprotected * 4 < tally.words, "%llu of %llu client words flagged unprotected, so the check of "
+          "unflagged words means little", static_cast<unsigned long long>(tally.unprotected),
+          static_cast<unsigned long long>(tally.words));
+  r.check(model_words.tally.unflagged_wrong == 0, "the model leaves %llu client words wrong without a flag",
+          static_cast<unsigned long long>(model_words.tally.unflagged_wrong));
+  r.check(c.budget_hits >= frames / 2 - 16, "G_MAX ended only %llu periods, so the stall patterns did not fill the "
+          "window", static_cast<unsigned long long>(c.budget_hits));
+  r.check(c.vetoes_crossing >= 16 * miscorrected.size(), "only %llu crossing vetoes in the model",
+          static_cast<unsigned long long>(c.vetoes_crossing));
+  r.check(miscorrected.size() >= 6 && row_words >= miscorrected.size() && row_words_wrong == 0 &&
+              row_words_flagged == 0,
+          "words of the miscorrected rows: %llu, %llu wrong, %llu flagged (none wrong or flagged expected)",
+          static_cast<unsigned long long>(row_words), static_cast<unsigned long long>(row_words_wrong),
+          static_cast<unsigned long long>(row_words_flagged));
+}
+
+// ---------------------------------------------------------------------------
 // Overrun at the operating point
 
 // The line carries noise from the word `from` on until `noise` is cleared. The
@@ -1812,6 +1907,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"rs_flush_last_row", test_rs_flush_last_row, Set::kCiFull},
       {"dec_cfg_write_offsets", test_dec_cfg_write_offsets, Set::kCi},
       {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
+      {"veto_cap_stall", test_veto_cap_stall, Set::kCi},
       {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
       {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
       {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
