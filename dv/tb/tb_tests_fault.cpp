@@ -215,16 +215,17 @@ void test_tx_mode_without_codec(Result& r, const RunOptions& o) {
 // and before the image, so it goes in frame on the image.
 //
 // The image's frames do not decode. With the receiver in frame on the image from the
-// start frame s0 + 1 and locked at s0 + 2, the first whole block is not decoded and the
-// next four fail. The fourth of them starts by s0 + 12 and freezes about five periods
-// later, by s0 + 22. The aligner leaves at the next FAS of the image, and the true FAS
-// follows within a frame and confirms a frame later, so the receiver is in frame on the
-// true position by s0 + 25. Its first payload word is then delivered L + D_RX cycles
-// after the arrival of its last byte.
+// start frame s0 + 1 and locked at s0 + 2, the first whole block is not decoded, the
+// next gives no result because the block before it was not decoded, and the four after
+// it fail. The fourth of them starts by s0 + 14 and freezes about five periods later,
+// by s0 + 24. The aligner leaves at the next FAS of the image, and the true FAS follows
+// within a frame and confirms a frame later, so the receiver is in frame on the true
+// position by s0 + 27. Its first payload word is then delivered L + D_RX cycles after
+// the arrival of its last byte.
 void test_fas_image_payload(Result& r, const RunOptions& o) {
   constexpr int kImageWord = 10;
   constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
-  constexpr uint64_t kRecoverFrames = 25;
+  constexpr uint64_t kRecoverFrames = 27;
   constexpr uint64_t kFrames = 44;
   Bench b(r, o, (kFrames + 60) * kFrame * 4);
   b.tx_ready = Pattern::never();
@@ -321,6 +322,131 @@ void test_fas_image_payload(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// The far end's client repeats one pattern of 238 words, whose word 10 carries, after
+// scrambling, the FAS and a constant byte in place of the MFAS at payload word 10 of
+// every frame. The receiver leaves its reset after the true FAS of frame 2 and goes in
+// frame on the image, whose MFAS never locks, so nothing is decoded and no result
+// comes. The watchdog leaves the image at its 1,024th word 0 after the confirming FAS
+// (frame 3 + 1,024), the true FAS follows within the frame and confirms a frame later,
+// and the far end's data is then delivered as the model gives it.
+void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
+  constexpr uint64_t kWatchdogFrames = 1024;
+  constexpr uint64_t kRecoverFrames = 3 + kWatchdogFrames + 4;
+  const uint64_t frames = kRecoverFrames + 40;
+  Bench b(r, o, (frames + 60) * kFrame * 2);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  b.set_rx_force(2);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  constexpr uint8_t kImageMfas = 0x5A;
+  std::vector<Word> pattern(dsn::kPayloadWords);
+  dsn::Xoshiro256 rng(dsn::named_seed("fas image constant mfas"));
+  for (Word& word : pattern) word = random_word(rng);
+  for (int i = 0; i < 6; ++i) pattern[kImageWord].set_byte(i, key[kImageByte + i] ^ fas[i]);
+  pattern[kImageWord].set_byte(6, key[kImageByte + 6] ^ key[6] ^ kImageMfas);
+  b.client.shape = [&](Word& word) { word = pattern[b.history.size() % dsn::kPayloadWords]; };
+
+  // Frames whose line word 10 carries the image and the constant byte, from frame 1 on
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++line_frames;
+    bool image = (data.byte(kImageByte % dsn::kWordBytes + 6) ^ key[6]) == kImageMfas;
+    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
+    images += image;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.run(300);
+  b.tx_ready = Pattern::always();
+  b.run_until([&] { return b.line.words_out() >= 2 * kFrame + 1; }, 4 * kFrame, "frame 2 on the line");
+  b.write(DSN_REG_CTRL, 0);
+  b.run(2);
+  const uint64_t start_word = b.line.words_out();
+  const uint64_t start_cycle = b.cycle();
+  b.start_rx_model(b.rx_config());
+  r.check(start_word % kFrame < static_cast<uint64_t>(kImageWord),
+          "the receiver started at word %llu of a frame, after the image",
+          static_cast<unsigned long long>(start_word % kFrame));
+
+  // Client words and the first of the far end's data
+  uint64_t words = 0;
+  uint64_t far_end = 0;
+  uint64_t other_after = 0;
+  uint64_t first_far_end = UINT64_MAX;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{b.top()->rx_client_tdata_o[2 * i]} | uint64_t{b.top()->rx_client_tdata_o[2 * i + 1]} << 32;
+    ++words;
+    if (b.history.find(data)) {
+      ++far_end;
+      first_far_end = std::min(first_far_end, b.cycle());
+    } else if (first_far_end != UINT64_MAX) {
+      ++other_after;
+    }
+  };
+
+  // In frame on the image, and still there just before the watchdog's limit
+  run_frames(b, 20);
+  const uint32_t early_status = b.read(DSN_REG_STATUS);
+  const dsn::RxStatus early = b.model->status();
+  r.check(early.in_frame && !early.mf_locked && early.bit_offset != 0 && (early_status & kLocked) ==
+              DSN_STATUS_IN_FRAME_MASK,
+          "20 frames in: model in frame %d, multiframe lock %d, bit offset %d, STATUS 0x%02x; in frame on the image "
+          "without multiframe lock expected", early.in_frame, early.mf_locked, early.bit_offset, early_status);
+  run_frames(b, kWatchdogFrames - 20 - 8);
+  const uint32_t before_oof = b.read(DSN_REG_OOF_EVENTS);
+  r.check(before_oof == 0 && b.model->counters().oof_events == 0,
+          "OOF_EVENTS reads %u, model %llu, some frames before the watchdog's limit, 0 expected", before_oof,
+          static_cast<unsigned long long>(b.model->counters().oof_events));
+  run_frames(b, frames - kWatchdogFrames + 8);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  const uint32_t oof_events = b.read(DSN_REG_OOF_EVENTS);
+  b.each_cycle = nullptr;
+  const dsn::RxStatus model = b.model->status();
+  const dsn::Counters counters = b.model->counters();
+  const uint64_t bound = start_cycle + (kRecoverFrames + 1) * kFrame + b.latency + b.d_rx + kFrame;
+  r.note("receiver started at line word %llu in cycle %llu; %llu client words, %llu of them the far end's data, the "
+         "first in cycle %llu (bound %llu), %llu others after it; STATUS 0x%02x, OOF_EVENTS %u; model in frame %d at "
+         "bit offset %d, %llu watchdog exits, %llu decode exits, %llu results, %llu unsure",
+         static_cast<unsigned long long>(start_word), static_cast<unsigned long long>(start_cycle),
+         static_cast<unsigned long long>(words), static_cast<unsigned long long>(far_end),
+         static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+         static_cast<unsigned long long>(other_after), status, oof_events, model.in_frame, model.bit_offset,
+         static_cast<unsigned long long>(counters.watchdog_exits), static_cast<unsigned long long>(counters.decode_exits),
+         static_cast<unsigned long long>(counters.decode_passes + counters.decode_failures),
+         static_cast<unsigned long long>(counters.decode_unsure));
+  r.check(images == line_frames && images >= frames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(model.in_frame && model.mf_locked && model.bit_offset == 0 && counters.watchdog_exits == 1 &&
+              counters.decode_exits == 0 && counters.oof_events == 1,
+          "model ends in frame %d, multiframe lock %d, at bit offset %d after %llu watchdog exits, %llu decode exits "
+          "and %llu OOF entries; the true frame at offset 0 after one watchdog exit expected",
+          model.in_frame, model.mf_locked, model.bit_offset, static_cast<unsigned long long>(counters.watchdog_exits),
+          static_cast<unsigned long long>(counters.decode_exits), static_cast<unsigned long long>(counters.oof_events));
+  r.check(counters.decode_unsure == 0, "the model cannot place the exit: %llu frame starts unsure",
+          static_cast<unsigned long long>(counters.decode_unsure));
+  r.check(oof_events == 1, "OOF_EVENTS reads %u, 1 expected", oof_events);
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(first_far_end <= bound && far_end > 20 * dsn::kPayloadWords && other_after == 0,
+          "first client word of the far end's data in cycle %llu, by cycle %llu expected; %llu of %llu client words "
+          "carry the far end's data, %llu other words after the first of them",
+          static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(words),
+          static_cast<unsigned long long>(other_after));
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -332,6 +458,7 @@ const std::vector<TestCase>& fault_test_cases() {
       {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
       {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
       {"fas_image_payload", test_fas_image_payload, Set::kCi},
+      {"fas_image_constant_mfas", test_fas_image_constant_mfas, Set::kLong},
   };
   return cases;
 }

@@ -1444,6 +1444,67 @@ void test_veto_passes_cap(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
+// A line held inside every other block
+
+// At BER 4.5e-3 the line is held for 2,100 cycles from the middle of every other
+// block, so that those blocks complete after their first words depart and are not
+// decoded. The decoded blocks between them follow a block that is not decoded and
+// give no result, so the failure count never moves and the aligner stays in frame.
+// The run stays far below the watchdog's 1,024 frames.
+void test_leave_held_line(Result& r, const RunOptions& o) {
+  constexpr uint64_t kHold = 2100;
+  const int holds = static_cast<int>(std::max<uint64_t>(12, frames_scaled(o, 16)));
+  Bench b(r, o, static_cast<uint64_t>(holds + 60) * (kHold + 2 * 2 * kFrame) * 2);
+  loop_start(b, 4.5e-3);
+  WordTally tally;
+  tally_words(b, tally);
+  run_frames(b, 40);
+  r.check(b.read(DSN_REG_STATUS) & DSN_STATUS_IN_FRAME_MASK, "not in frame before the first hold");
+  const dsn::Counters before = b.model->counters();
+
+  int64_t block = static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize)) + 2;
+  uint64_t short_holds = 0;
+  for (int hold = 0; hold < holds; ++hold, block += 2) {
+    const uint64_t middle = period_start_word(b, block) + 254;
+    if (!b.run_until([&] { return b.line.words_out() >= middle; }, 8 * kFrame, "middle of a block")) return;
+    const uint64_t stop_word = b.line.words_out();
+    b.line_stopped = true;
+    b.run(kHold);
+    b.line_stopped = false;
+    if (!b.run_until([&] { return b.line.words_out() > stop_word; }, 64, "line resumed")) return;
+    const uint64_t idle =
+        b.line.arrival_of_bit(stop_word * dsn::kWordBits) - b.line.arrival_of_bit((stop_word - 1) * dsn::kWordBits) - 1;
+    short_holds += idle < kHold;
+  }
+  run_frames(b, 12);
+  const uint32_t oof_events = b.read(DSN_REG_OOF_EVENTS);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+
+  const dsn::Counters c = b.model->counters();
+  r.note("%d holds of %llu cycles; model from the first hold on: %llu decoded blocks without a result, %llu passes, "
+         "%llu failures, %llu OOF entries, %llu watchdog exits; OOF_EVENTS %u, STATUS 0x%02x",
+         holds, static_cast<unsigned long long>(kHold),
+         static_cast<unsigned long long>(c.decode_no_result - before.decode_no_result),
+         static_cast<unsigned long long>(c.decode_passes - before.decode_passes),
+         static_cast<unsigned long long>(c.decode_failures - before.decode_failures),
+         static_cast<unsigned long long>(c.oof_events), static_cast<unsigned long long>(c.watchdog_exits), oof_events,
+         status);
+  r.check(short_holds == 0, "%llu holds shorter than %llu cycles", static_cast<unsigned long long>(short_holds),
+          static_cast<unsigned long long>(kHold));
+  r.check(c.decode_no_result - before.decode_no_result >= static_cast<uint64_t>(holds) - 2,
+          "only %llu decoded blocks without a result in the model for %d holds, so the case was not built",
+          static_cast<unsigned long long>(c.decode_no_result - before.decode_no_result), holds);
+  r.check(c.oof_events == 0 && c.watchdog_exits == 0, "the model went out of frame %llu times",
+          static_cast<unsigned long long>(c.oof_events));
+  r.check(oof_events == 0, "OOF_EVENTS reads %u, 0 expected", oof_events);
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// ---------------------------------------------------------------------------
 // VETO_PASSES above 2 with G_MAX ending the period in pass 3
 
 // Every block from block 8 on carries eight stall patterns of 4 rows and 4 columns,
@@ -1908,6 +1969,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"dec_cfg_write_offsets", test_dec_cfg_write_offsets, Set::kCi},
       {"veto_passes_cap", test_veto_passes_cap, Set::kCi},
       {"veto_cap_stall", test_veto_cap_stall, Set::kCi},
+      {"leave_held_line", test_leave_held_line, Set::kCi},
       {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
       {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
       {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
