@@ -351,6 +351,9 @@ void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
   for (int i = 0; i < 6; ++i) pattern[kImageWord].set_byte(i, key[kImageByte + i] ^ fas[i]);
   pattern[kImageWord].set_byte(6, key[kImageByte + 6] ^ key[6] ^ kImageMfas);
   b.client.shape = [&](Word& word) { word = pattern[b.history.size() % dsn::kPayloadWords]; };
+  // Every client word recurs once a frame, so the latency rule cannot tell which copy
+  // a delivered word is. The scoreboard still holds every word to the model's cycle.
+  b.check_latency_rule = false;
 
   // Frames whose line word 10 carries the image and the constant byte, from frame 1 on
   uint64_t images = 0;
