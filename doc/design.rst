@@ -97,6 +97,11 @@ The aligner counts decode results to leave a position whose frames do not
 decode. ``dsn_sched_flags`` already counts the nonzero row components of
 every block whose flags it takes, so it gives a result for each first request
 of a decoded block one stage after the count, failed at 448 rows or more.
+It keeps a decoded bit for each tag beside the settled bit, and a block gives
+no result unless the tag before it holds the previous block number with that
+bit set, or the block starts a chain. Beside the result it sends a decoded
+pulse for every first request of a decoded block, which the scheduler and the
+decode core carry to the top on their own output.
 ``dsn_rx_rs_stage`` follows the row flags of each frame and gives a result
 after row 3 when rows 0 to 3 of that frame were all decoded. The top joins
 the two, and the aligner takes them into flops and counts failures while it
@@ -108,6 +113,15 @@ apart, so the search starts exactly one bit after the FAS start. In
 four-lane mode the aligner instead sends a pulse to the four lane aligners,
 which do the same at their next mark, and the deskew unit's drop on the lane
 OOF brings the aligner out of frame.
+
+Beside the failures the aligner counts the word 0s of the held position in an
+11-bit watchdog. The top ORs the staircase decoded pulse with the RS result,
+which comes only for a frame whose four rows were decoded, and the aligner
+takes that into a flop beside the results. The flop and every cycle out of
+frame clear the watchdog, but a lost multiframe lock does not. A registered
+bit marks the count of 1,023, so the 1,024th word 0 only adds one flop term
+to the leave condition. The count
+stops at 1,024, which sends the lanes away once in four-lane mode.
 
 Lane aligner
 ~~~~~~~~~~~~
@@ -247,6 +261,16 @@ rows, which is what the flush left it with.
 The RS decoder finishes every row whose last word arrived before a flush.
 Only the row in mid-arrival is dropped, because its words after the flush
 belong to another stream.
+
+The deframer keeps the RS results of the last 16 frames and finds them by a
+frame tag, not by the MFAS. The RS decoder counts the frame starts that
+arrive, and the deframer counts those that depart. Every stored word departs
+once and in order, so both counts give a frame the same tag. With the MFAS as
+the key, a new stream after a flush could give a decoded frame the place of an
+older frame that is still departing. For example, a decoded frame of the new
+stream with MFAS 36 would take the place of an old frame with MFAS 100 (both
+are 4 mod 16), and the old frame's words would leave without their
+uncorrectable flags.
 
 Flip landing
 ------------
@@ -409,8 +433,7 @@ oldest. We keep ``d = 2, 0, 3, 1`` because it never decodes neighbouring
 sets back to back and, in a block's last period, runs its row set after its
 column set. We compared it with ``d = 0, 2, 1, 3``, which starts with the
 newest set and also ends with the row set, on the model at the register
-defaults (P = 4, ``VETO_PASSES`` = 2) and with G_MAX at 384, its value at
-the time. The figures are post-FEC payload bit
+defaults (P = 4, ``VETO_PASSES`` = 2) and with G_MAX = 384. The figures are post-FEC payload bit
 errors per seed (``ber-a``, ``ber-b``, ``ber-c``) after the first 40
 delivered frames, from ``make model-ber`` with ``MODEL_BER_ARGS`` set to the
 BER, the bit count and ``--order``.
@@ -687,11 +710,10 @@ groups such a period ends some 60 cycles before T_ISSUE. These cycle counts
 were read from a simulation with a temporary trace of the sequencer, which
 is not part of the testbench.
 
-Two cases did not fit with the earlier constants. After a lock, the first
-periods with four live sets have a nonzero state in nearly every group. With
-G_MAX = 384 one of them issued 323 groups, lost 107 cycles and ran past
-T_ISSUE. With G_MAX = 320 the longest of them in ``overrun_lock_4.5e-3``
-ended at *s* + 395. The newest block also completes after *s* in 124 of the 128
+Two cases set the constants. After a lock, the first periods with four live
+sets have a nonzero state in nearly every group, so they count G_MAX groups
+and lose the most cycles to waits. With G_MAX = 320 the longest of them in
+``overrun_lock_4.5e-3`` ended at *s* + 395. The newest block also completes after *s* in 124 of the 128
 periods of a multiframe, because the parity of its last row comes at the end
 of a frame row in which the next block has already started. At one word a
 cycle this is at most 58 cycles after *s*, and the sequencer decodes set
@@ -719,15 +741,14 @@ cycle unless it says otherwise.
      - 2, 0, 0, 54
    * - G_MAX 288
      - 2, 2, 0, 1,101 (63 rows unflagged)
-   * - Two words in three, *L* = 3,561, G_MAX 384, C_WAIT 128
-     - not run, not run, 0, not run
    * - Two words in three, G_MAX 320, C_WAIT 96, one pass fewer after 64
      - not run, not run, 0, not run
    * - Two words in three, G_MAX 320, C_WAIT 64
      - not run, not run, 7,994 (23 rows unflagged), not run
 
 G_MAX = 320 is the smallest multiple of a set that left no error, so the
-margin below it is small. The runs at two words in three used a variant of
+margin below it is small. These runs were made before ``VETO_PASSES`` was
+capped at 2, which now makes 3 act as 2. The runs at two words in three used a variant of
 the model's operating-point program with a gapped line and are not a make
 target.
 

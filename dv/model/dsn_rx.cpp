@@ -836,6 +836,7 @@ struct RxModel::Impl {
   // FRAME_CORR as it reads in `cycle`, which lies at most a few cycles past the
   // model's time
   uint32_t frame_corr_at(uint64_t cycle) const {
+    refuse_past(cycle);
     uint32_t staircase = staircase_part;
     uint32_t rs = rs_part;
     for (const Change& c : changes) {
@@ -847,10 +848,17 @@ struct RxModel::Impl {
   }
 
   bool degrade_at(uint64_t cycle) const {
+    refuse_past(cycle);
     bool degrade = signal_degrade;
     for (const Change& c : changes)
       if (c.cycle <= cycle && c.kind == Change::kDegrade) degrade = c.value != 0;
     return degrade;
+  }
+
+  // A change is dropped from the list once the model's time reaches it, so a cycle
+  // before that time could read a value it did not yet hold. Such a query is refused.
+  void refuse_past(uint64_t cycle) const {
+    if (cycle < now) throw std::logic_error("register value asked for a cycle before the receive model's time");
   }
 
   // Changes that show by `cycle` take effect, in the order they were made
@@ -1094,6 +1102,7 @@ struct RxModel::Impl {
   // RS ---------------------------------------------------------------------------
 
   void decode_rs_row(uint64_t cycle, int64_t frame, int r) {
+    if (!cfg.rs_codec) return;
     FrameRec& fr = frames[frame];
     std::vector<uint8_t> row(kRowBytes);
     for (int j = 0; j < kRowBytes; ++j) {

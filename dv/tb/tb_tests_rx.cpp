@@ -1220,9 +1220,10 @@ void test_rs_flush_last_row(Result& r, const RunOptions& o) {
 // DEC_CFG is taken at each period start s, the arrival of the word that holds bit 0 of
 // row 0 of a new block. A write whose access phase is in cycle s leaves the old value for
 // that period. Each of 18 periods in a row gets a write with its access phase at s - 3 to
-// s + 14, alternately 0x01 and 0x21 (one pass, with and without the crossing veto). The
-// model takes each write after its access cycle, so a word that arrives in that cycle
-// still sees the old value. Counters are read at s + T_SCHED + 16 where no write of the
+// s + 14, alternately 0x02 and 0x01 (two passes and one, no veto). VETO_PASSES is kept
+// at 0 because it acts as at most PASSES - 1, so with one pass a change of it would not
+// show. The model takes each write after its access cycle, so a word that arrives in that
+// cycle still sees the old value. Counters are read at s + T_SCHED + 16 where no write of the
 // next period needs the bus then.
 void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
   constexpr int kFirstOffset = -3;
@@ -1236,7 +1237,7 @@ void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
 
   const int64_t first_block =
       static_cast<int64_t>(b.line.words_out() * dsn::kWordBits / (dsn::kBlockSize * dsn::kBlockSize)) + 2;
-  uint32_t value = 0x21;
+  uint32_t value = 0x02;
   uint64_t previous_start = 0;
   uint64_t compared = 0;
   int counter_reports = 0;
@@ -1283,7 +1284,7 @@ void test_dec_cfg_write_offsets(Result& r, const RunOptions& o) {
     b.write(DSN_REG_DEC_CFG, value);
     b.model->write_passes(static_cast<int>(value & 0xF));
     b.model->write_veto_passes(static_cast<int>(value >> 4));
-    value ^= 0x20;
+    value ^= 0x03;
     if (read_counters && !read_first) read_previous();
 
     b.run_until([&] { return b.line.words_out() > word; }, 64, "period start word");
@@ -1943,6 +1944,275 @@ void test_frame_corr_steady(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rx.mismatched()));
 }
 
+// FRAME_CORR and STATUS.SD read in the cycles around their changes. A period's
+// staircase part shows from s + T_SCHED + 16, and a frame start's judgement from a + 9.
+// With SD_FRAMES 1 and SD_THRESHOLD near the steady value, signal degrade follows the
+// staircase part from one frame start to the next, so many of the reads around a + 9
+// see it change. Back-to-back reads take every second cycle, so the first read of a
+// window alternates between an even and an odd offset.
+void test_frame_corr_cycle(Result& r, const RunOptions& o) {
+  constexpr uint32_t kThreshold = 130;  // about half the errors of a block at BER 1e-3
+  constexpr uint64_t kCaughtUp = 24;
+  constexpr int kPeriods = 16;
+  constexpr int kReads = 5;
+  const double ber = 1e-3;
+  Bench b(r, o, (kCaughtUp + 2 * kPeriods + 40) * kFrame * 2);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.write(DSN_REG_SD_THRESHOLD, kThreshold);
+  b.write(DSN_REG_SD_FRAMES, 1);
+  b.read_build();
+  b.set_rx_force(kForceStaircase);
+  dsn::RxConfig config = b.rx_config();
+  config.sd_threshold = kThreshold;
+  config.sd_frames = 1;
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_ber(ber);
+  b.start_rx_model(config);
+  b.rule.set_warmup_frames(warmup_for(ber));
+  run_frames(b, kCaughtUp);
+
+  const uint64_t shows_after = static_cast<uint64_t>(b.model->config().t_sched) + 16;
+  int64_t block = next_block(b);
+  uint64_t frame = b.line.words_out() / kFrame + 1;
+  uint64_t period_start = 0;
+  uint64_t frame_start = 0;
+  bool have_period = false;
+  bool have_frame = false;
+  int periods = 0;
+  int frames = 0;
+  int skipped = 0;
+  int period_parity = 0;
+  int frame_parity = 0;
+  uint64_t sd_expected = 0;
+  uint64_t reads = 0;
+  uint64_t differ = 0;
+  // Changes seen, by the parity of the read offsets. Reads at even offsets test the
+  // change cycle itself, reads at odd offsets the cycle before it.
+  uint64_t corr_changes[2] = {0, 0};
+  uint64_t sd_changes[2] = {0, 0};
+
+  auto read_window = [&](uint64_t first, uint32_t address, uint64_t mark) {
+    uint32_t previous = 0;
+    for (int i = 0; i < kReads; ++i) {
+      b.run(first + 2 * i - std::min(first + 2 * i, b.cycle()));
+      // The setup phase is in this cycle, and the model is asked before the read
+      // moves its time past it
+      const uint64_t cycle = b.cycle();
+      const uint32_t expected =
+          address == DSN_REG_FRAME_CORR ? b.model->frame_corr(cycle) : b.model->signal_degrade(cycle);
+      uint32_t value = b.read(address);
+      if (address != DSN_REG_FRAME_CORR) value = (value & DSN_STATUS_SD_MASK) != 0;
+      ++reads;
+      if (i > 0 && value != previous) ++(address == DSN_REG_FRAME_CORR ? corr_changes : sd_changes)[first + 4 - mark];
+      previous = value;
+      if (value == expected) continue;
+      if (differ++ < 16)
+        r.fail("%s reads %u in cycle %llu (%+lld from its change cycle), model %u",
+               address == DSN_REG_FRAME_CORR ? "FRAME_CORR" : "STATUS.SD", value,
+               static_cast<unsigned long long>(cycle), static_cast<long long>(cycle - mark), expected);
+    }
+  };
+
+  while (periods < kPeriods) {
+    b.run(1);
+    if (!have_period && b.line.has_arrived(stream_bit(b, block, 0, 0))) {
+      period_start = b.line.arrival_of_bit(stream_bit(b, block, 0, 0));
+      have_period = true;
+    }
+    if (!have_frame && b.line.has_arrived(frame * dsn::kFrameBits)) {
+      frame_start = b.line.arrival_of_bit(frame * dsn::kFrameBits);
+      have_frame = true;
+
+      // A period spans about two frame times, so STATUS.SD tends to change at frame
+      // starts of one parity only. The offsets therefore alternate between the frame
+      // starts at which the model changes it, so that both cycles around a + 9 are
+      // read at a change.
+      const uint64_t mark = frame_start + 9;
+      if (b.cycle() + 4 <= mark) {
+        frame_parity = static_cast<int>(sd_expected % 2);
+        if (b.model->signal_degrade(mark) != b.model->signal_degrade(mark - 1)) ++sd_expected;
+      }
+    }
+
+    // Staircase part around s + T_SCHED + 16
+    if (have_period) {
+      const uint64_t mark = period_start + shows_after;
+      const uint64_t first = mark - 4 + period_parity;
+      if (b.cycle() > first) {
+        ++skipped;
+      } else if (b.cycle() == first) {
+        read_window(first, DSN_REG_FRAME_CORR, mark);
+        period_parity ^= 1;
+        ++periods;
+      }
+      if (b.cycle() >= first) {
+        ++block;
+        have_period = false;
+      }
+    }
+
+    // Signal degrade around a + 9
+    if (have_frame) {
+      const uint64_t mark = frame_start + 9;
+      const uint64_t first = mark - 4 + frame_parity;
+      if (b.cycle() > first) {
+        ++skipped;
+      } else if (b.cycle() == first) {
+        read_window(first, DSN_REG_STATUS, mark);
+        ++frames;
+      }
+      if (b.cycle() >= first) {
+        ++frame;
+        have_frame = false;
+      }
+    }
+  }
+  finish_loop(r, b, false);
+
+  r.note("%d periods and %d frame starts read around their change cycles, %d windows skipped where they met; "
+         "%llu reads, %llu differ from the model; FRAME_CORR changed within %llu + %llu windows and STATUS.SD "
+         "within %llu + %llu (reads at even + odd offsets)",
+         periods, frames, skipped, static_cast<unsigned long long>(reads), static_cast<unsigned long long>(differ),
+         static_cast<unsigned long long>(corr_changes[0]), static_cast<unsigned long long>(corr_changes[1]),
+         static_cast<unsigned long long>(sd_changes[0]), static_cast<unsigned long long>(sd_changes[1]));
+  r.check(frames >= kPeriods, "only %d frame starts read", frames);
+  // A window in which nothing changes tests no cycle, so most must see a change, and
+  // both the change cycle and the cycle before it must be read at a change
+  r.check(corr_changes[0] + corr_changes[1] >= kPeriods / 2, "FRAME_CORR changed within only %llu of %d windows",
+          static_cast<unsigned long long>(corr_changes[0] + corr_changes[1]), periods);
+  r.check(corr_changes[0] > 0 && corr_changes[1] > 0, "FRAME_CORR changed within %llu windows read at even offsets "
+          "and %llu at odd ones", static_cast<unsigned long long>(corr_changes[0]),
+          static_cast<unsigned long long>(corr_changes[1]));
+  r.check(sd_changes[0] > 0 && sd_changes[1] > 0, "STATUS.SD changed within %llu windows read at even offsets and "
+          "%llu at odd ones", static_cast<unsigned long long>(sd_changes[0]),
+          static_cast<unsigned long long>(sd_changes[1]));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// The RS part of FRAME_CORR read around a + 9 on an RS far end at BER 1e-3, where the
+// staircase part stays 0. The hand-off of a row's corrections is the design's, anywhere
+// from the arrival of its last word to the first departure, so each value is held to
+// the rule that it changes only at a + 9, and the sum over a run of frame times to the
+// model's corrections of the rows that can have been handed off in it. A departure
+// comes L cycles after the arrival, and ten frame times cover L.
+void test_frame_corr_rs_cycle(Result& r, const RunOptions& o) {
+  constexpr int kFrames = 40;
+  constexpr int kLag = 10;
+  constexpr int kReads = 5;
+  Bench b(r, o, (kFrames + 60) * kFrame * 4);
+  cold_start(b, Mode::kRs, kForceRs, 1e-3);
+  run_frames(b, 12);
+  r.check(b.latency <= kLag * kFrame, "LATENCY.L %u is longer than %d frame times", b.latency, kLag);
+
+  std::vector<uint64_t> model_total;  // RS corrections of the model at each frame start
+  std::vector<uint32_t> shown;        // FRAME_CORR from a + 9
+  uint64_t frame = b.line.words_out() / kFrame + 1;
+  int unsteady = 0;
+  for (int i = 0; i < kFrames; ++i, ++frame) {
+    const uint64_t bit = frame * dsn::kFrameBits;
+    if (!b.run_until([&] { return b.line.has_arrived(bit); }, 4 * kFrame, "frame start")) return;
+    const uint64_t start = b.line.arrival_of_bit(bit);
+    const dsn::Counters c = b.model->counters();
+    model_total.push_back(c.corrected_ones + c.corrected_zeros);
+    const uint64_t first = start + 5 + (i & 1);
+    uint32_t before = UINT32_MAX;
+    uint32_t after = UINT32_MAX;
+    for (int k = 0; k < kReads; ++k) {
+      b.run(first + 2 * k - std::min(first + 2 * k, b.cycle()));
+      const uint64_t cycle = b.cycle();
+      const uint32_t value = b.read(DSN_REG_FRAME_CORR);
+      uint32_t& kept = cycle < start + 9 ? before : after;
+      if (kept != UINT32_MAX && kept != value && unsteady++ < 6)
+        r.fail("FRAME_CORR changes from %u to %u in cycle %llu, %+lld from a + 9 of the frame start in cycle %llu",
+               kept, value, static_cast<unsigned long long>(cycle), static_cast<long long>(cycle - start - 9),
+               static_cast<unsigned long long>(start));
+      kept = value;
+    }
+    shown.push_back(after);
+  }
+  finish_loop(r, b, false);
+
+  // Frame times kLag to kFrames - 1 end at frame starts kLag to kFrames - 1
+  uint64_t sum = 0;
+  for (int i = kLag + 1; i < kFrames; ++i) sum += shown[i];
+  const uint64_t low = model_total[kFrames - 1 - kLag] - model_total[kLag];
+  const uint64_t high = model_total[kFrames - 1] - model_total[0];
+  std::string values;
+  for (uint32_t v : shown) values += " " + std::to_string(v);
+  r.note("FRAME_CORR from a + 9:%s", values.c_str());
+  r.note("sum over frame times %d to %d: %llu, model bounds %llu to %llu", kLag + 1, kFrames - 1,
+         static_cast<unsigned long long>(sum), static_cast<unsigned long long>(low),
+         static_cast<unsigned long long>(high));
+  r.check(sum >= low && sum <= high, "FRAME_CORR sums to %llu over %d frame times, model bounds %llu to %llu",
+          static_cast<unsigned long long>(sum), kFrames - 1 - kLag, static_cast<unsigned long long>(low),
+          static_cast<unsigned long long>(high));
+  r.check(low > 0, "the model corrected nothing in RS mode at BER 1e-3");
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// ---------------------------------------------------------------------------
+// RS mode in a build without the RS codec
+
+// RX_MODE.FORCE 3 on a clean staircase far end. The mode is known from the frame that
+// completes the lock, no row is decoded, and every client word leaves flagged unprotected
+// in RS mode. A build with the codec would find every codeword of these frames
+// uncorrectable and leave the position after four frames, so a receiver that stays in
+// frame shows that the frames give the aligner no result.
+void test_rx_rs_without_codec(Result& r, const RunOptions& o) {
+  constexpr uint64_t kFrames = 24;
+  Bench b(r, o, (kFrames + 30) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  if (b.rs_built) throw Skip{"the RS codec is in this build (BUILD bit 0 is 1)"};
+  b.set_rx_force(kForceRs);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.start_rx_model(b.rx_config());
+  WordTally tally;
+  tally_words(b, tally);
+
+  // Lock, then one status read a frame
+  if (!b.run_until([&] { return (b.read(DSN_REG_STATUS) & kLocked) == kLocked; }, 8 * kFrame, "receive lock"))
+    return;
+  uint32_t mode = b.read(DSN_REG_RX_MODE);
+  r.check(mode == (kForceRs | DSN_RX_MODE_CURRENT_MASK), "RX_MODE reads 0x%03x after the lock, 0x%03x expected", mode,
+          kForceRs | DSN_RX_MODE_CURRENT_MASK);
+  int dropped = 0;
+  for (uint64_t frame = 0; frame < kFrames; ++frame) {
+    run_frames(b, 1);
+    dropped += (b.read(DSN_REG_STATUS) & kLocked) != kLocked;
+  }
+  mode = b.read(DSN_REG_RX_MODE);
+  const uint32_t oof = b.read(DSN_REG_OOF_EVENTS);
+  const dsn::Counters counters = b.model->counters();
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+
+  r.check(dropped == 0, "STATUS left frame or multiframe lock in %d of %llu frame times", dropped,
+          static_cast<unsigned long long>(kFrames));
+  r.check(oof == 0, "OOF_EVENTS reads %u, 0 expected", oof);
+  r.check(mode == (kForceRs | DSN_RX_MODE_CURRENT_MASK), "RX_MODE reads 0x%03x at the end", mode);
+  r.check(counters.decode_failures == 0 && counters.decode_passes == 0,
+          "the model counted %llu failed and %llu passed frames",
+          static_cast<unsigned long long>(counters.decode_failures),
+          static_cast<unsigned long long>(counters.decode_passes));
+  r.check(tally.words >= (kFrames - 4) * dsn::kPayloadWords, "only %llu client words",
+          static_cast<unsigned long long>(tally.words));
+  r.check(tally.unprotected == tally.words && tally.rs_words == tally.words,
+          "of %llu client words %llu flagged unprotected and %llu in RS mode, all expected",
+          static_cast<unsigned long long>(tally.words), static_cast<unsigned long long>(tally.unprotected),
+          static_cast<unsigned long long>(tally.rs_words));
+  r.check(tally.wrong == 0, "%llu client words differ from the far end's data on a clean line",
+          static_cast<unsigned long long>(tally.wrong));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& rx_test_cases() {
@@ -1976,6 +2246,9 @@ const std::vector<TestCase>& rx_test_cases() {
       {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
       {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
+      {"frame_corr_cycle", test_frame_corr_cycle, Set::kCi},
+      {"rx_rs_without_codec", test_rx_rs_without_codec, Set::kCiLite},
+      {"frame_corr_rs_cycle", test_frame_corr_rs_cycle, Set::kCiFull},
   };
   return cases;
 }
