@@ -515,7 +515,7 @@ struct RxConfig {
   // Positions that do not decode
   int fail_rows = 448;         // nonzero row components of a failed block
   int fail_limit = 4;          // failures in a row that leave the position
-  int watchdog_frames = 1024;  // word 0s in frame without a pass that leave the position
+  int watchdog_frames = 1024;  // word 0s in frame with nothing decoded that leave the position
   int block_result_lag = 32;   // cycles after the freeze by which a block result counts
   int rs_result_lag = 600;     // cycles after the last word of row 3 for an RS frame
   // Four-lane mode: the failures send the lanes away instead of the aligner leaving
@@ -575,7 +575,8 @@ struct Counters {
   uint64_t decode_unsure = 0;
   // Decoded blocks that give no result, because the block before them was not decoded
   uint64_t decode_no_result = 0;
-  // Positions left, or lanes sent away, after the watchdog's limit of word 0s without a pass
+  // Positions left, or lanes sent away, after the watchdog's limit of word 0s with
+  // no decoded block or RS frame
   uint64_t watchdog_exits = 0;
 };
 

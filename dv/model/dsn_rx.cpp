@@ -171,10 +171,15 @@ struct RxModel::Impl {
   bool lanes_released = false;
   bool release_pending = false;
 
-  // Watchdog: word 0s counted in frame since the confirming FAS, and the passes
-  // that may still set the count back, with the cycles in which they count
+  // Watchdog: word 0s counted in frame since the confirming FAS, and the decoded
+  // blocks and RS frames that may still set the count back, with the cycles in
+  // which they count
+  struct WatchdogRestart {
+    uint64_t cycle;
+    int lag;
+  };
   std::vector<uint64_t> watchdog_starts;
-  std::vector<DecodeResult> watchdog_passes;
+  std::vector<WatchdogRestart> watchdog_restarts;
   bool confirming_start = false;  // the next word 0 is that of the confirming FAS
 
   // Multiframe lock
@@ -887,7 +892,6 @@ struct RxModel::Impl {
   void add_result(uint64_t cycle, int lag, bool fail, bool rs) {
     ++(fail ? counters.decode_failures : counters.decode_passes);
     if (!in_frame) return;
-    if (!fail) watchdog_passes.push_back(DecodeResult{cycle, lag, fail, rs});
     auto at = results.end();
     while (at != results.begin() && (at - 1)->cycle > cycle) --at;
     // A block and an RS frame counted in one cycle, around a mode switch, are one
@@ -942,14 +946,20 @@ struct RxModel::Impl {
 
   void restart_watchdog() {
     watchdog_starts.clear();
-    watchdog_passes.clear();
+    watchdog_restarts.clear();
     confirming_start = false;
   }
 
+  // Every decoded block and every RS frame with all four rows decoded, whatever
+  // its result, counted in `cycle` or up to `lag` cycles later
+  void decoded_for_watchdog(uint64_t cycle, int lag) {
+    if (in_frame) watchdog_restarts.push_back(WatchdogRestart{cycle, lag});
+  }
+
   // Counts the word 0 that arrives in cycle t and tells whether it is the limit-th
-  // since the last pass. A pass in cycle t is counted first. The model counts each
-  // pass in its own cycle; where a pass counted as late as its bound allows would
-  // change the answer, the frame start is counted as unsure.
+  // since the last restart. A restart in cycle t is counted first. The model counts
+  // each restart in its own cycle; where one counted as late as its bound allows
+  // would change the answer, the frame start is counted as unsure.
   bool watchdog_expired(uint64_t t) {
     if (confirming_start) {
       confirming_start = false;
@@ -958,13 +968,13 @@ struct RxModel::Impl {
     watchdog_starts.push_back(t);
     uint64_t own = 0, sure = 0;
     bool have_own = false, have_sure = false;
-    for (const DecodeResult& pass : watchdog_passes) {
-      if (pass.cycle <= t && (!have_own || pass.cycle > own)) {
-        own = pass.cycle;
+    for (const WatchdogRestart& restart : watchdog_restarts) {
+      if (restart.cycle <= t && (!have_own || restart.cycle > own)) {
+        own = restart.cycle;
         have_own = true;
       }
-      if (pass.cycle + pass.lag < t && (!have_sure || pass.cycle > sure)) {
-        sure = pass.cycle;
+      if (restart.cycle + restart.lag < t && (!have_sure || restart.cycle > sure)) {
+        sure = restart.cycle;
         have_sure = true;
       }
     }
@@ -977,14 +987,14 @@ struct RxModel::Impl {
     const bool expired = since(have_own, own) >= limit;
     if (expired != (since(have_sure, sure) >= limit)) ++counters.decode_unsure;
 
-    // Word 0s before a pass that is sure by now no longer count
+    // Word 0s before a restart that is sure by now no longer count
     if (have_sure) {
       watchdog_starts.erase(std::remove_if(watchdog_starts.begin(), watchdog_starts.end(),
                                            [sure](uint64_t start) { return start <= sure; }),
                             watchdog_starts.end());
-      watchdog_passes.erase(std::remove_if(watchdog_passes.begin(), watchdog_passes.end(),
-                                           [sure](const DecodeResult& pass) { return pass.cycle < sure; }),
-                            watchdog_passes.end());
+      watchdog_restarts.erase(std::remove_if(watchdog_restarts.begin(), watchdog_restarts.end(),
+                                             [sure](const WatchdogRestart& restart) { return restart.cycle < sure; }),
+                              watchdog_restarts.end());
     }
     return expired;
   }
@@ -1033,6 +1043,7 @@ struct RxModel::Impl {
       b.clean &= f == 0;
       nonzero += f != 0;
     }
+    decoded_for_watchdog(freeze_cycle, cfg.block_result_lag);
     if (b.gives_result)
       add_result(freeze_cycle, cfg.block_result_lag, nonzero >= cfg.fail_rows, false);
     else
@@ -1123,8 +1134,10 @@ struct RxModel::Impl {
       }
     bool all_rows = true;
     for (bool decoded : fr.row_decoded) all_rows &= decoded;
-    if (r == kFrameRows - 1 && all_rows)
+    if (r == kFrameRows - 1 && all_rows) {
+      decoded_for_watchdog(cycle, cfg.rs_result_lag);
       add_result(cycle, cfg.rs_result_lag, fr.uncorrectable_codewords == kFrameRows * kRsInterleave, true);
+    }
     for (int j = 0; j < kRowBytes; ++j) {
       const uint8_t diff = row[j] ^ before[j];
       if (!diff) continue;

@@ -1545,9 +1545,12 @@ void test_link_fas_image_watchdog() {
 }
 
 // The line is held for 2,100 cycles from the middle of every other block, so those
-// blocks are not decoded, and the decoded blocks between them give no result
-void test_link_held_line() {
+// blocks are not decoded, and the decoded blocks between them give no result. They
+// still set the watchdog back, so a limit of 20 frames, which the stretch without a
+// pass exceeds twice over, does not leave the position either.
+void test_link_held_line(int watchdog_frames) {
   RxConfig rc = staircase_config();
+  rc.watchdog_frames = watchdog_frames;
   Link link(rc, "held line");
   link.ber = 4.5e-3;
   // Line word of the middle of each held block
@@ -1572,9 +1575,10 @@ void test_link_held_line() {
   link.finish();
   const Counters k = link.rx.counters();
   check(hold_words.empty() && k.decode_no_result >= 13 && k.oof_events == 0 && k.watchdog_exits == 0,
-        "line held inside every other block: " + std::to_string(k.decode_no_result) +
-            " decoded blocks without a result, " + std::to_string(k.decode_failures) + " failures, OOF " +
-            std::to_string(k.oof_events));
+        "line held inside every other block, watchdog at " + std::to_string(watchdog_frames) + " frames: " +
+            std::to_string(k.decode_no_result) + " decoded blocks without a result, " +
+            std::to_string(k.decode_failures) + " failures, OOF " + std::to_string(k.oof_events) +
+            ", watchdog exits " + std::to_string(k.watchdog_exits));
 }
 
 // A receiver forced to RS on a staircase stream finds every codeword uncorrectable, so
@@ -1595,6 +1599,23 @@ void test_link_rs_undecodable() {
             std::to_string(k.decode_passes) + " passed frames, exits " + std::to_string(k.decode_exits) +
             ", OOF " + std::to_string(k.oof_events) + ", flushes " + std::to_string(k.flushes) + ", unsure " +
             std::to_string(k.decode_unsure));
+}
+
+// The same stream with the failure count out of reach: every frame fails, with all
+// four rows decoded, and so sets the watchdog back, which at 20 frames never leaves
+void test_link_rs_failures_watchdog() {
+  RxConfig rc = staircase_config();
+  rc.forced_mode = Mode::kRs;
+  rc.fail_limit = 1000;
+  rc.watchdog_frames = 20;
+  Link link(rc, "rs undecodable");
+  for (int f = 0; f < 60; ++f) link.send(kPayloadWords, Mode::kStaircase);
+  link.finish();
+  const Counters k = link.rx.counters();
+  check(k.decode_failures >= 50 && k.decode_passes == 0 && k.watchdog_exits == 0 && k.oof_events == 0,
+        "RS decoding of a staircase stream, watchdog at 20 frames: " + std::to_string(k.decode_failures) +
+            " failed frames, watchdog exits " + std::to_string(k.watchdog_exits) + ", OOF " +
+            std::to_string(k.oof_events));
 }
 
 void test_link_fas_loss() {
@@ -2128,8 +2149,10 @@ int main() {
   test_link_fas_loss();
   test_link_fas_image();
   test_link_fas_image_watchdog();
-  test_link_held_line();
+  test_link_held_line(1024);
+  test_link_held_line(20);
   test_link_rs_undecodable();
+  test_link_rs_failures_watchdog();
   test_link_stop_and_overflow();
   test_link_line_stop();
   test_link_freeze_then_stop();
