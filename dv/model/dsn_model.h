@@ -301,9 +301,13 @@ class BlockEncoder {
   const BchCodec& code_;
 };
 
+// DEC_CFG limits: PASSES 0 acts as 1 and above 8 as 8, VETO_PASSES acts as at most 2
+constexpr int kMaxPasses = 8;
+constexpr int kMaxVetoPasses = 2;
+
 struct WindowConfig {
-  int passes = 4;         // P
-  int veto_passes = 2;    // passes of a period with the crossing veto, at most one below the passes run
+  int passes = 4;         // P, DEC_CFG.PASSES as written
+  int veto_passes = 2;    // passes of a period with the crossing veto, at most 2 and one below the passes run
   // Newest block live but complete after C_LATE. With passes of 3 or more the
   // period runs passes - 1 passes and vetoes at most passes - 2 of them.
   bool one_pass_fewer = false;
@@ -488,8 +492,8 @@ struct RxConfig {
   int c_late = 64;            // C_LATE
   int f_lead = 6;             // F_LEAD
   int t_stop = 256;           // T_STOP
-  int passes = 4;             // DEC_CFG.PASSES
-  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most passes - 1, or passes - 2 in a shortened period
+  int passes = 4;             // DEC_CFG.PASSES, 0 acts as 1 and 9 to 15 as 8
+  int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most 2 and at most passes - 1 (passes - 2 shortened)
   int g_max = 320;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;
@@ -511,6 +515,7 @@ struct RxConfig {
   // Positions that do not decode
   int fail_rows = 448;         // nonzero row components of a failed block
   int fail_limit = 4;          // failures in a row that leave the position
+  int watchdog_frames = 1024;  // word 0s in frame with nothing decoded that leave the position
   int block_result_lag = 32;   // cycles after the freeze by which a block result counts
   int rs_result_lag = 600;     // cycles after the last word of row 3 for an RS frame
   // Four-lane mode: the failures send the lanes away instead of the aligner leaving
@@ -568,6 +573,11 @@ struct Counters {
   uint64_t decode_failures = 0;
   uint64_t decode_exits = 0;
   uint64_t decode_unsure = 0;
+  // Decoded blocks that give no result, because the block before them was not decoded
+  uint64_t decode_no_result = 0;
+  // Positions left, or lanes sent away, after the watchdog's limit of word 0s with
+  // no decoded block or RS frame
+  uint64_t watchdog_exits = 0;
 };
 
 struct RxStatus {
