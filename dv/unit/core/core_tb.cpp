@@ -2,6 +2,7 @@
 #include <verilated.h>
 
 #include <algorithm>
+#include <chrono>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -138,6 +139,10 @@ struct CaseConfig {
   bool expect_stop_recovery = false;
   int expect_quiet_run = -1;
   int min_revokes = 0;
+  // Known failure: the case counts as known only when its failure contains this text, and
+  // it fails the run once it passes
+  std::string known_failure;
+  std::string known_reason;
 };
 
 struct CaseResult {
@@ -1438,13 +1443,15 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
-  int passed = 0, failed = 0;
+  int passed = 0, failed = 0, known_failed = 0;
   const char* only = std::getenv("CORE_CASE");
   int index = 0;
   for (const CaseConfig& c : cases) {
     if (only && std::atoi(only) != index++) continue;
+    const auto start = std::chrono::steady_clock::now();
     CoreBench bench(c);
     CaseResult r = bench.run();
+    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
     if (r.pass && c.expect_veto_frozen && r.totals.veto_frozen == 0) {
       r.pass = false;
       r.why = "the model saw no frozen-block veto";
@@ -1495,19 +1502,29 @@ int main(int argc, char** argv) {
       r.why = "decoders gated for only " + std::to_string(gated);
     }
     std::printf("%s  %s: %llu cycles, %llu flips, %d rows flagged, vetoes frozen %d crossing %d status %d, "
-                "groups %d, gated %.1f%%, peak queues %d near %d arriving %d router, latest issue s+%d\n",
+                "groups %d, gated %.1f%%, peak queues %d near %d arriving %d router, latest issue s+%d (%.1f s)\n",
                 r.pass ? "PASS" : "FAIL", c.name.c_str(), static_cast<unsigned long long>(r.cycles),
                 static_cast<unsigned long long>(r.flips), static_cast<int>(r.flagged_rows), r.totals.veto_frozen,
                 r.totals.veto_crossing, r.totals.veto_status, r.totals.groups_issued, 100.0 * gated, r.near_peak,
-                r.arriving_peak, r.router_peak, r.latest_issue);
+                r.arriving_peak, r.router_peak, r.latest_issue, seconds);
     std::printf("      line stops: %d blocks unprotected, %d revokes, %d protected after a stop in the stream\n",
                 r.stopped_blocks, r.revokes, r.restored_blocks);
     if (c.lane_hold_from >= 0) std::printf("      lane ready held low in %llu cycles\n", static_cast<unsigned long long>(r.held_cycles));
     if (c.flush_block >= 0 || c.reset_block >= 0)
       std::printf("      %d flips of decodes in flight went to flushed blocks\n", r.late_flips);
     if (!r.pass) std::printf("      %s\n", r.why.c_str());
-    (r.pass ? passed : failed)++;
+    const bool known = !c.known_failure.empty();
+    if (known && r.pass) {
+      ++failed;
+      std::printf("FIXED  %s: passes, remove its known failure\n", c.name.c_str());
+    } else if (known && r.why.find(c.known_failure) != std::string::npos) {
+      ++known_failed;
+      std::printf("KNOWN  %s: %s\n", c.name.c_str(), c.known_reason.c_str());
+    } else {
+      (r.pass ? passed : failed)++;
+    }
   }
+  if (known_failed) std::printf("known failures as listed: %d\n", known_failed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
