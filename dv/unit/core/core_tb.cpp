@@ -105,6 +105,8 @@ struct CaseConfig {
   int64_t gap_after_complete = -1;
   bool gap_after_every_start = false;
   int gap_cycles = 0;
+  // The word that completes set k is held back to s + newest_at in every period
+  int newest_at = -1;
   // Flush pulse or receive reset, some cycles after the start of a block; the stream then
   // resumes at word 0 of a later frame
   int64_t flush_block = -1;
@@ -160,6 +162,8 @@ struct CaseResult {
   int latest_issue = 0;  // cycles after the period start
   int late_flips = 0;     // flips into flushed blocks after the flush
   int late_newest = 0;
+  int edge_periods = 0;         // newest block at s + newest_at
+  int edge_budget_periods = 0;  // of those, periods that counted G_MAX groups
   int short_periods = 0;      // live set k after C_LATE, P of 3 or more
   int full_late_periods = 0;  // live set k after C_LATE, P of 1 or 2
   int early_loads = 0;
@@ -234,6 +238,8 @@ class CoreBench {
     int64_t newest;       // set k
     uint64_t start;
     bool executed = false;
+    bool at_edge = false;  // set k completed at s + newest_at
+    bool budget_hit = false;
   };
 
   struct Event {
@@ -283,6 +289,7 @@ class CoreBench {
   }
 
   void drive_word();
+  bool held_back(int64_t frame, int index) const;
   void drive_arrival();
   void disrupt(bool reset);
   void resync_model();
@@ -384,6 +391,7 @@ void CoreBench::drive_word() {
   if (cycle_ < gap_until_ || cycle_ < resume_cycle_) return;
   const bool gap = cfg_.valid_rate < 1.0 && rng_.uniform() >= cfg_.valid_rate;
   if (stream_done_ || gap) return;
+  if (cfg_.newest_at >= 0 && frame_ >= cfg_.first_frame && held_back(frame_, word_index_)) return;
 
   const int64_t frame = frame_;
   const int index = word_index_;
@@ -457,6 +465,12 @@ void CoreBench::drive_word() {
           bl.complete = true;
           bl.complete_cycle = cycle_;
           ev.complete = blk;
+          for (Period& p : periods_)
+            if (p.newest == blk && cfg_.newest_at >= 0 && cycle_ == p.start + cfg_.newest_at) {
+              p.at_edge = true;
+              ++result_.edge_periods;
+              if (p.executed && p.budget_hit) ++result_.edge_budget_periods;
+            }
           if (blk == cfg_.gap_after_complete) gap_until_ = cycle_ + 1 + cfg_.gap_cycles;
         }
       }
@@ -470,6 +484,21 @@ void CoreBench::drive_word() {
     int row = 0;
     if (block_of(frame_, 0, &row) > last_block_) stream_done_ = true;
   }
+}
+
+// Whether the word completes set k of a period that started less than newest_at cycles ago
+bool CoreBench::held_back(int64_t frame, int index) const {
+  const auto& places = frame_places();
+  for (int b = 0; b < 512; ++b) {
+    const Place pl = places[index * 512 + b];
+    if (pl.column != kN - 1) continue;
+    int row = 0;
+    const int64_t blk = block_of(frame, pl.slot, &row);
+    if (row != kN - 1) continue;
+    for (const Period& p : periods_)
+      if (p.newest == blk) return cycle_ < p.start + cfg_.newest_at;
+  }
+  return false;
 }
 
 // A flush or a receive reset: every block so far becomes unprotected, the model starts
@@ -603,6 +632,8 @@ void CoreBench::execute_period(Period& p) {
   if (wc.one_pass_fewer) ++(wc.passes >= 3 ? result_.short_periods : result_.full_late_periods);
   window_->set_config(wc);
   const dsn::PeriodStats st = window_->run_period(k, newest_live);
+  p.budget_hit = st.budget_hit;
+  if (p.at_edge && st.budget_hit) ++result_.edge_budget_periods;
   result_.totals.groups_issued += st.groups_issued;
   result_.totals.corrected += st.corrected;
   result_.totals.flips += st.flips;
@@ -1443,6 +1474,40 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
 
+  // The stream starts in frame 3, as after a lock, so B_2 is the first whole block and is not
+  // decoded. At 4.5e-3 nearly every component of a live set is nonzero at the period start,
+  // so from the period of set 6 on every period reaches G_MAX. The word that completes set k
+  // is held back to s + C_WAIT + 1, where set k is not live, or to s + C_WAIT, where it is
+  // live and the period runs P - 1 passes. L = 3000 keeps four periods a block at the longer
+  // periods.
+  for (const int newest_at : {kCWait + 1, kCWait})
+    for (const int dec_cfg : {0x24, 0x14, 0x34}) {
+      CaseConfig c;
+      char name[120];
+      std::snprintf(name, sizeof name, "newest block at s + %s after a lock, BER 4.5e-3, DEC_CFG 0x%02x",
+                    newest_at > kCWait ? "C_WAIT + 1" : "C_WAIT", dec_cfg);
+      c.name = name;
+      c.blocks = 12;
+      c.seed = 60 + newest_at + dec_cfg;
+      c.first_frame = 3;
+      c.passes = dec_cfg & 0xf;
+      c.veto_passes = dec_cfg >> 4;
+      c.latency = 3000;
+      c.ready_rate = 0.9;
+      c.newest_at = newest_at;
+      c.expect_budget = true;
+      c.expect_late_newest = newest_at > kCWait;
+      c.expect_short_period = newest_at == kCWait;
+      c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
+      // The model still vetoes passes 1 to 3 of a full period at VETO_PASSES 3, where V is at
+      // most 2, so it drops flips that the core makes in pass 3
+      if (newest_at > kCWait && (dec_cfg >> 4) > 2) {
+        c.known_failure = "flip bits from the core";
+        c.known_reason = "the model takes VETO_PASSES 3 as V = 3 in a full period of P = 4, not as V = 2";
+      }
+      cases.push_back(c);
+    }
+
   int passed = 0, failed = 0, known_failed = 0;
   const char* only = std::getenv("CORE_CASE");
   int index = 0;
@@ -1492,6 +1557,10 @@ int main(int argc, char** argv) {
       r.pass = false;
       r.why = "longest quiet run in the stream " + std::to_string(r.stream_quiet_peak) + " cycles";
     }
+    if (r.pass && c.newest_at >= 0 && r.edge_budget_periods == 0) {
+      r.pass = false;
+      r.why = "no period that counted G_MAX groups had its newest block at s + " + std::to_string(c.newest_at);
+    }
     if (r.pass && c.expect_flags && r.flagged_rows == 0) {
       r.pass = false;
       r.why = "no row flagged";
@@ -1509,6 +1578,9 @@ int main(int argc, char** argv) {
                 r.arriving_peak, r.router_peak, r.latest_issue, seconds);
     std::printf("      line stops: %d blocks unprotected, %d revokes, %d protected after a stop in the stream\n",
                 r.stopped_blocks, r.revokes, r.restored_blocks);
+    if (c.newest_at >= 0)
+      std::printf("      newest block at s+%d in %d periods, %d of them with G_MAX groups counted\n", c.newest_at,
+                  r.edge_periods, r.edge_budget_periods);
     if (c.lane_hold_from >= 0) std::printf("      lane ready held low in %llu cycles\n", static_cast<unsigned long long>(r.held_cycles));
     if (c.flush_block >= 0 || c.reset_block >= 0)
       std::printf("      %d flips of decodes in flight went to flushed blocks\n", r.late_flips);
