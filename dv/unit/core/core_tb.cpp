@@ -1499,12 +1499,6 @@ int main(int argc, char** argv) {
       c.expect_late_newest = newest_at > kCWait;
       c.expect_short_period = newest_at == kCWait;
       c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
-      // The model still vetoes passes 1 to 3 of a full period at VETO_PASSES 3, where V is at
-      // most 2, so it drops flips that the core makes in pass 3
-      if (newest_at > kCWait && (dec_cfg >> 4) > 2) {
-        c.known_failure = "flip bits from the core";
-        c.known_reason = "the model takes VETO_PASSES 3 as V = 3 in a full period of P = 4, not as V = 2";
-      }
       cases.push_back(c);
     }
 
