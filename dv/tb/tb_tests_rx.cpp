@@ -1423,7 +1423,7 @@ void start_with_dec_cfg(Bench& b, double ber, uint32_t dec_cfg) {
 // VETO_PASSES at or above PASSES
 
 // DEC_CFG 0x44 asks for the veto in all four passes. It reads back as written, and
-// the period decodes with the veto in the first three only, so the last pass can
+// the period decodes with the veto in the first two only, so the last passes can
 // undo a miscorrection.
 void test_veto_passes_cap(Result& r, const RunOptions& o) {
   constexpr uint32_t kDecCfg = 0x44;

@@ -156,6 +156,5 @@ runner fails on any other failure and on a listed test that passes.
 | Mark image in four-lane mode | An image of a mark in one lane's payload can keep the deskew unit from locking, with the lane map or the MFAS cause. Nothing then reaches the receive aligner, so neither its failure count nor its watchdog moves, the lanes are never sent away, and the receiver stays on the image. No test shows it. |
 | Leaving a position | Two statements of the specification are not exact yet. An RS frame's result is counted at most 600 cycles after the last word of its row 3, and the text does not relate that bound to the frame time into which the RS part of `FRAME_CORR` counts the frame's corrections. After an image is left the text says the true FAS is found next, which holds for one image, while several images in a frame take a round of the failure count or the watchdog each. No cover point reaches an exit by the failure count or by the watchdog, and no assertion checks the stated bounds (a block's result within 32 cycles of its freeze, an RS frame's within 600 cycles, the exit at the first word 0 after the count). The aligner's assertions check only the counts and that a due watchdog leaves. |
 | Signal degrade at a mode switch or a flush | In the period of a switch between the modes `FRAME_CORR` reads about double or about zero, so with a small `SD_FRAMES` signal degrade can be raised or cleared by the switch alone. A flush sets the staircase part of `FRAME_CORR` to 0, which ends a run of degraded frame starts even under a steady BER. Neither is fixed. |
-| Model behind the specification | The model does not yet cap `VETO_PASSES` at 2, has no watchdog, and gives a result for a decoded block whose predecessor was not decoded. The design follows the specification in all three. `veto_passes_cap` and `fas_image_payload` fail on both builds with client words and correction counts that differ from the model (both `make test` tests, run alone with seed 1). In the first the design corrects more bits than the model, as fewer vetoed passes would. In the second the design leaves the image by the bound that the test sets, but 234 expected words are never seen, and the cause was not traced. Neither test is in `dv/tb/known_issues.txt` yet, so `make test` fails on them. |
 | Seams of a new lock | `seam_realign_ber0` and `seam_realign_1.5e-3` fail on both builds. When the receiver confirms a new position while the old frames are still in multiframe lock, an old block that is not frozen at the flush keeps its protection and row flags, and at the seam the design delivers 32 words that the specification does not give and leaves out the first frame of the new lock. `seam_lanes_restarts_ber0` and `seam_lanes_restarts_1.5e-3` (long set) fail on both builds, because in four-lane mode every far-end restart delivers one frame more than the model. The specification does not say at which word a locked deskew unit compares each lane's MFAS copy, and the model compares them at word 191 (`dv/tb/known_issues.txt`). |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
