@@ -258,6 +258,31 @@ still in the window and whose flags were not sent yet. The scheduler then
 sends flags for the old block first, as an orphan with no protection and no
 rows, which is what the flush left it with.
 
+The deframer keeps one set of row flags per tag, so the reverse matters too:
+flags of a new block must not land while words of an older block with the
+same tag are still to leave. Within one lock that cannot happen, because the
+block eight numbers back left long before. After a flush it can. For
+example, when the lock comes back in mid-block, the partial block gets a
+record but no slot, and its tag may still own the stale slot of a frozen old
+block. The next allocation evicts that slot and sends the partial block's
+flags (no protection) while the old block is still departing, so its last
+words would leave flagged although it kept its protection. A slow line
+before a flush and a fast one after it can do the same through a freeze by
+age.
+
+``dsn_sched_period`` therefore holds back the flags of every unprotected
+block recorded since a flush, unless the block itself departs, until every
+word from before the flush has left. That is *L* cycles after the flush, or
+earlier once 2,560 words have arrived since, because then the window has
+pushed the last old word out. A later flush starts the wait again and keeps
+the blocks already held. The held flags carry no rows, so an eviction in the
+wait drops nothing, and a block recorded before the flush never waits for a
+held block with the previous number. Decoded blocks of the new lock freeze
+only after the wait (the first is at least 510 words behind the lock), so
+decode results and the watchdog do not move. A protected block recorded
+after a flush is at least three blocks into the new lock and sends its flags
+at least five blocks later, by which time the window has turned over.
+
 The RS decoder finishes every row whose last word arrived before a flush.
 Only the row in mid-arrival is dropped, because its words after the flush
 belong to another stream.

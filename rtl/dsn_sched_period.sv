@@ -410,6 +410,54 @@ module dsn_sched_period #(
       || (partial_event && valid_q[partial_tag] && !flags_done_q[partial_tag]);
   assign overwrite_tag = start_event ? start_tag : partial_tag;
 
+  // Words from before the last flush. Their blocks can have the tags of the blocks recorded
+  // since, and the deframer keeps one set of row flags per tag, so new flags would land on
+  // old words. The flags of an unprotected block recorded since the flush therefore wait,
+  // unless the block departs, until the last old word has left: L cycles after the flush, or
+  // once 2,560 words have arrived since. Blocks recorded then are never protected in time
+  // to need their rows read before an eviction, and their flags carry no rows.
+  logic                  old_words_q;
+  cycle_t                old_until_q;
+  logic   [WIN_ADDR_W:0] old_count_q;
+  logic   [    TAGS-1:0] held_q;
+  logic   [    TAGS-1:0] hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_words_q <= 1'b0;
+      old_until_q <= '0;
+      old_count_q <= '0;
+    end else if (word_i.flush) begin
+      old_words_q <= 1'b1;
+      old_until_q <= cycle_q + cycle_t'(latency_i);
+      old_count_q <= '0;
+    end else if (old_words_q) begin
+      if (cycle_q == old_until_q || old_count_q == (WIN_ADDR_W + 1)'(WIN_WORDS)) begin
+        old_words_q <= 1'b0;
+      end
+      if (word_i.valid) begin
+        old_count_q <= old_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (!old_words_q && !word_i.flush) begin
+      held_q <= '0;
+    end else begin
+      if (partial_event) begin
+        held_q[partial_tag] <= 1'b1;
+      end
+      if (start_event) begin
+        held_q[start_tag] <= 1'b1;
+      end
+    end
+  end
+
+  assign hold = held_q & ~protected_q & ~departed_q & ~depart_now;
+
   // Flag requests: an evicted block goes first, because its slot is cleared in this cycle
   logic            flag_now;
   tag_t            flag_tag;
@@ -418,7 +466,8 @@ module dsn_sched_period #(
   assign pending_all = flags_pending_q | ((freeze_now | depart_now) & ~flags_done_q);
 
   // A block waits while the block before it is pending, because its protection depends on
-  // whether that block settled
+  // whether that block settled. A held block is never the one before a block from ahead of
+  // the flush, even where the numbers follow.
   logic [TAGS-1:0] pending_first;
 
   always_comb begin
@@ -426,7 +475,8 @@ module dsn_sched_period #(
       tag_t previous;
       previous = tag_t'(tag) - tag_t'(32'd1);
       pending_first[tag] = flags_pending_q[tag] && !(flags_pending_q[previous] && valid_q[previous]
-          && block_q[previous] == block_q[tag] - BLOCK_W'(32'd1));
+          && block_q[previous] == block_q[tag] - BLOCK_W'(32'd1)
+          && !(held_q[previous] && !held_q[tag]));
     end
   end
 
@@ -440,7 +490,7 @@ module dsn_sched_period #(
     flag_tag   = '0;
     orphan_now = 1'b0;
     revoke_now = 1'b0;
-    if (evict && !flags_done_q[evict_tag] && valid_q[evict_tag]) begin
+    if (evict && !flags_done_q[evict_tag] && valid_q[evict_tag] && !hold[evict_tag]) begin
       flag_now = 1'b1;
       flag_tag = evict_tag;
     end else if (!evict && orphan_q) begin
@@ -457,7 +507,7 @@ module dsn_sched_period #(
       end
     end else if (!evict) begin
       for (int unsigned tag = 0; tag < TAGS; tag++) begin
-        if (pending_first[tag] && !flag_now) begin
+        if (pending_first[tag] && !hold[tag] && !flag_now) begin
           flag_now = 1'b1;
           flag_tag = tag_t'(tag);
         end
@@ -707,6 +757,35 @@ module dsn_sched_period #(
 
   period_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) period_start_o |=> !period_start_o);
+
+  // The flags of a block recorded since the last flush leave at its departure or after every
+  // word from before the flush has left the window. A protected block gets there by itself.
+  int unsigned            assert_cycles_q;
+  int unsigned            assert_words_q;
+  logic        [TAGS-1:0] assert_new_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assert_cycles_q <= 0;
+      assert_words_q  <= 0;
+      assert_new_q    <= '0;
+    end else if (word_i.flush) begin
+      assert_cycles_q <= 0;
+      assert_words_q  <= 0;
+      assert_new_q    <= '0;
+    end else begin
+      assert_cycles_q <= assert_cycles_q + 1;
+      assert_words_q  <= assert_words_q + 32'(word_i.valid);
+      if (partial_event) assert_new_q[partial_tag] <= 1'b1;
+      if (start_event) assert_new_q[start_tag] <= 1'b1;
+    end
+  end
+
+  old_words_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_now && !orphan_now && !revoke_now && assert_new_q[flag_tag]
+      && !departed_q[flag_tag] && !depart_now[flag_tag]
+      |-> assert_cycles_q > 32'(latency_i) || assert_words_q >= WIN_WORDS);
 
   // A mapped tag owns its slot, so an eviction never unmaps a newer block
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_owner
