@@ -1674,6 +1674,52 @@ void far_end_restarts(Result& r, const RunOptions& o, double ber) {
 }
 
 void test_far_end_restarts_ber0(Result& r, const RunOptions& o) { far_end_restarts(r, o, 0.0); }
+// A far-end restart at MFAS 40 with L = 2,400, at which block 18 freezes by its
+// departure time at the start of block 22. The receiver relocks at MFAS 5, in
+// mid-block, so block 2 is recorded with tag 2 while block 18 is still departing.
+// Block 18 was frozen at the flush and keeps its protection, so every client word
+// is held to the model.
+void test_far_end_restart_tag_reuse(Result& r, const RunOptions& o) {
+  constexpr uint32_t kLatency = 2400;
+  constexpr uint64_t kRestartMfas = 40;
+  Bench b(r, o, 120 * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.set_rx_force(kForceStaircase);
+  b.write(DSN_REG_LATENCY, kLatency);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+  b.write(DSN_REG_CTRL, 0);
+  b.run(4);
+  b.read_build();
+  r.check(b.latency == kLatency, "L in use %u, %u written", b.latency, kLatency);
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.start_rx_model(b.rx_config());
+  b.rule.set_warmup_frames(warmup_for(0.0));
+  WordTally tally;
+  tally_words(b, tally);
+
+  b.run_until([&] { return b.tx.line_words() >= kRestartMfas * kFrame; }, 60 * kFrame, "restart point");
+  b.tx_ready = Pattern::never();
+  b.run(20);
+  b.write(DSN_REG_CTRL, DSN_CTRL_TX_RESET_MASK);
+  b.run(8);
+  b.tx.datapath_reset();
+  b.write(DSN_REG_CTRL, 0);
+  b.run(8);
+  b.tx_ready = Pattern::always();
+  run_frames(b, 30);
+
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked after the restart: STATUS 0x%02x", status);
+  finish_loop(r, b, false);
+  note_tally(r, tally);
+  const dsn::Counters c = b.model->counters();
+  r.check(c.flushes >= 1, "the model saw no flush");
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
 void test_far_end_restarts_1p5e3(Result& r, const RunOptions& o) { far_end_restarts(r, o, 1.5e-3); }
 
 // ---------------------------------------------------------------------------
@@ -2086,6 +2132,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
       {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
       {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
+      {"far_end_restart_tag_reuse", test_far_end_restart_tag_reuse, Set::kLong},
       {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
       {"frame_corr_cycle", test_frame_corr_cycle, Set::kCi},
