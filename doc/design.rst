@@ -282,6 +282,9 @@ only after the wait (the first is at least 510 words behind the lock), so
 decode results and the watchdog do not move. A protected block recorded
 after a flush is at least three blocks into the new lock and sends its flags
 at least five blocks later, by which time the window has turned over.
+Orphans are not held. After two flushes close together, the orphan of a
+block recorded after the first one can still land on the last words of a
+frozen block from before it, which the known issues of the README describe.
 
 The RS decoder finishes every row whose last word arrived before a flush.
 Only the row in mid-arrival is dropped, because its words after the flush

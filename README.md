@@ -150,3 +150,4 @@ runner fails on any other failure and on a listed test that passes.
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
 | Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
+| Row flags after two flushes | After a flush the scheduler holds the row flags of the unprotected blocks recorded since, until every word from before the flush has left (`doc/design.rst`), but it still sends an orphan at once, that is the flags of a record that a new block takes over before they were sent. When a block of a second lock takes the tag of a block recorded after the first flush, its orphan (no protection) can land while a frozen, protected block from before the first flush still departs with that tag, and the last words of that block then leave flagged unprotected. This was found by working through the timing and no test shows it. Such a block has left within T_SCHED and one block time of the first flush, while in one-lane mode a lock, a loss of it and a second lock take at least about six frame times, so it needs a line below about half a valid word a cycle before the first flush and a full one after it. A deskew drop in four-lane mode takes the aligner out of frame at once and may need less. The mend is to hold every such orphan until its own block departs, which needs a departure time for each pending orphan instead of the single orphan register. |
