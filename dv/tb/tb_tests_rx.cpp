@@ -1674,6 +1674,7 @@ void far_end_restarts(Result& r, const RunOptions& o, double ber) {
 }
 
 void test_far_end_restarts_ber0(Result& r, const RunOptions& o) { far_end_restarts(r, o, 0.0); }
+
 // A far-end restart at MFAS 40 with L = 2,400, at which block 18 freezes by its
 // departure time at the start of block 22. The receiver relocks at MFAS 5, in
 // mid-block, so block 2 is recorded with tag 2 while block 18 is still departing.
@@ -2132,7 +2133,7 @@ const std::vector<TestCase>& rx_test_cases() {
       {"overrun_c_wait", test_overrun_c_wait, Set::kCi},
       {"newest_after_c_wait", test_newest_after_c_wait, Set::kCi},
       {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
-      {"far_end_restart_tag_reuse", test_far_end_restart_tag_reuse, Set::kLong},
+      {"far_end_restart_tag_reuse", test_far_end_restart_tag_reuse, Set::kCi},
       {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
       {"frame_corr_steady", test_frame_corr_steady, Set::kCi},
       {"frame_corr_cycle", test_frame_corr_cycle, Set::kCi},
