@@ -760,19 +760,23 @@ module dsn_sched_period #(
 
   // The flags of a block recorded since the last flush leave at its departure or after every
   // word from before the flush has left the window. A protected block gets there by itself.
+  // The check starts at the first flush, because a reset leaves no old words.
+  logic                   assert_flushed_q;
   int unsigned            assert_cycles_q;
   int unsigned            assert_words_q;
   logic        [TAGS-1:0] assert_new_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      assert_cycles_q <= 0;
-      assert_words_q  <= 0;
-      assert_new_q    <= '0;
+      assert_flushed_q <= 1'b0;
+      assert_cycles_q  <= 0;
+      assert_words_q   <= 0;
+      assert_new_q     <= '0;
     end else if (word_i.flush) begin
-      assert_cycles_q <= 0;
-      assert_words_q  <= 0;
-      assert_new_q    <= '0;
+      assert_flushed_q <= 1'b1;
+      assert_cycles_q  <= 0;
+      assert_words_q   <= 0;
+      assert_new_q     <= '0;
     end else begin
       assert_cycles_q <= assert_cycles_q + 1;
       assert_words_q  <= assert_words_q + 32'(word_i.valid);
@@ -783,7 +787,7 @@ module dsn_sched_period #(
 
   old_words_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flag_now && !orphan_now && !revoke_now && assert_new_q[flag_tag]
+      assert_flushed_q && flag_now && !orphan_now && !revoke_now && assert_new_q[flag_tag]
       && !departed_q[flag_tag] && !depart_now[flag_tag]
       |-> assert_cycles_q > 32'(latency_i) || assert_words_q >= WIN_WORDS);
 
