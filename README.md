@@ -158,3 +158,4 @@ runner fails on any other failure and on a listed test that passes.
 | Signal degrade at a mode switch or a flush | In the period of a switch between the modes `FRAME_CORR` reads about double or about zero, so with a small `SD_FRAMES` signal degrade can be raised or cleared by the switch alone. A flush sets the staircase part of `FRAME_CORR` to 0, which ends a run of degraded frame starts even under a steady BER. Neither is fixed. |
 | Seams of a new lock | `seam_realign_ber0` and `seam_realign_1.5e-3` fail on both builds. When the receiver confirms a new position while the old frames are still in multiframe lock, an old block that is not frozen at the flush keeps its protection and row flags, and at the seam the design delivers 32 words that the specification does not give and leaves out the first frame of the new lock. `seam_lanes_restarts_ber0` and `seam_lanes_restarts_1.5e-3` (long set) fail on both builds, because in four-lane mode every far-end restart delivers one frame more than the model. The specification does not say at which word a locked deskew unit compares each lane's MFAS copy, and the model compares them at word 191 (`dv/tb/known_issues.txt`). |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
+| Row flags after two flushes | After a flush the scheduler holds the row flags of the unprotected blocks recorded since, until every word from before the flush has left (`doc/design.rst`), but it still sends an orphan at once, that is the flags of a record that a new block takes over before they were sent. When a block of a second lock takes the tag of a block recorded after the first flush, its orphan (no protection) can land while a frozen, protected block from before the first flush still departs with that tag, and the last words of that block then leave flagged unprotected. This was found by working through the timing and no test shows it. Such a block has left within T_SCHED and one block time of the first flush, while in one-lane mode a lock, a loss of it and a second lock take at least about six frame times, so it needs a line below about half a valid word a cycle before the first flush and a full one after it. A deskew drop in four-lane mode takes the aligner out of frame at once and may need less. The mend is to hold every such orphan until its own block departs, which needs a departure time for each pending orphan instead of the single orphan register. |
