@@ -536,7 +536,11 @@ rules of the receive aligner counted in lane words.
    (254 is followed by 0). A lane whose copy differs from *m* in five frames
    in a row drops the lock with the MFAS cause. Copies are compared lane by
    lane, because at a pre-FEC BER of 4.5 × 10\ :sup:`-3` a set of four copies
-   holds an error in about one frame in eight.
+   holds an error in about one frame in eight. Each copy is compared when the
+   word that carries it is read (word 0, 63, 127 or 191 for logical lane 0,
+   3, 2 or 1), and *m* moves on after word 254 is read. The fifth wrong copy
+   in a row of a lane drops the lock in the cycle that reads it, and neither
+   that word nor the rest of its frame reaches the receive aligner.
 
 The skew is the number of words that the fullest lane FIFO holds beyond the
 emptiest one. Because the four FIFOs start at the same position and are read
@@ -613,8 +617,12 @@ Alignment
 ~~~~~~~~~
 
 The aligner treats the valid line words as one bit stream. Out of frame it
-looks for the 48-bit FAS, exactly, at every bit offset. A candidate is
-confirmed when the FAS is found again exactly one frame (130,560 bits) later.
+looks for the 48-bit FAS, exactly, at every bit offset. It follows one
+candidate at a time, the match that starts earliest in the stream, and
+ignores other matches until that candidate is confirmed or fails. A candidate
+is confirmed when the FAS is found again exactly one frame (130,560 bits)
+later. Otherwise the search goes on from the line word where the
+confirmation failed.
 A confirmed candidate puts the aligner in frame. If the confirmed position
 differs from the position the receiver last held, or the receiver held none,
 the window is flushed.
