@@ -1,6 +1,8 @@
 // Top-level tests: tests aimed at single faults
 #include <algorithm>
 #include <cstdio>
+#include <memory>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -216,16 +218,17 @@ void test_tx_mode_without_codec(Result& r, const RunOptions& o) {
 // and before the image, so it goes in frame on the image.
 //
 // The image's frames do not decode. With the receiver in frame on the image from the
-// start frame s0 + 1 and locked at s0 + 2, the first whole block is not decoded and the
-// next four fail. The fourth of them starts by s0 + 12 and freezes about five periods
-// later, by s0 + 22. The aligner leaves at the next FAS of the image, and the true FAS
-// follows within a frame and confirms a frame later, so the receiver is in frame on the
-// true position by s0 + 25. Its first payload word is then delivered L + D_RX cycles
-// after the arrival of its last byte.
+// start frame s0 + 1 and locked at s0 + 2, the first whole block is not decoded, the
+// next gives no result because the block before it was not decoded, and the four after
+// it fail. The fourth of them starts by s0 + 14 and freezes about five periods later,
+// by s0 + 24. The aligner leaves at the next FAS of the image, and the true FAS follows
+// within a frame and confirms a frame later, so the receiver is in frame on the true
+// position by s0 + 27. Its first payload word is then delivered L + D_RX cycles after
+// the arrival of its last byte.
 void test_fas_image_payload(Result& r, const RunOptions& o) {
   constexpr int kImageWord = 10;
   constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
-  constexpr uint64_t kRecoverFrames = 25;
+  constexpr uint64_t kRecoverFrames = 27;
   constexpr uint64_t kFrames = 44;
   Bench b(r, o, (kFrames + 60) * kFrame * 4);
   b.tx_ready = Pattern::never();
@@ -312,6 +315,134 @@ void test_fas_image_payload(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(counters.decode_unsure));
   r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
   r.check(first_far_end <= bound && other_after == 0,
+          "first client word of the far end's data in cycle %llu, by cycle %llu expected; %llu of %llu client words "
+          "carry the far end's data, %llu other words after the first of them",
+          static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(words),
+          static_cast<unsigned long long>(other_after));
+  finish_loop(r, b, false);
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// The far end's client repeats one pattern of 238 words, whose word 10 carries, after
+// scrambling, the FAS and a constant byte in place of the MFAS at payload word 10 of
+// every frame. The receiver leaves its reset after the true FAS of frame 2 and goes in
+// frame on the image, whose MFAS never locks, so nothing is decoded and no result
+// comes. The watchdog leaves the image at its 1,024th word 0 after the confirming FAS
+// (frame 3 + 1,024), the true FAS follows within the frame and confirms a frame later,
+// and the far end's data is then delivered as the model gives it.
+void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
+  constexpr int kImageWord = 10;
+  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
+  constexpr uint64_t kWatchdogFrames = 1024;
+  constexpr uint64_t kRecoverFrames = 3 + kWatchdogFrames + 4;
+  const uint64_t frames = kRecoverFrames + 40;
+  Bench b(r, o, (frames + 60) * kFrame * 2);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.read_build();
+  b.set_rx_force(2);
+  b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
+
+  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
+  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+  constexpr uint8_t kImageMfas = 0x5A;
+  std::vector<Word> pattern(dsn::kPayloadWords);
+  dsn::Xoshiro256 rng(dsn::named_seed("fas image constant mfas"));
+  for (Word& word : pattern) word = random_word(rng);
+  for (int i = 0; i < 6; ++i) pattern[kImageWord].set_byte(i, key[kImageByte + i] ^ fas[i]);
+  pattern[kImageWord].set_byte(6, key[kImageByte + 6] ^ key[6] ^ kImageMfas);
+  b.client.shape = [&](Word& word) { word = pattern[b.history.size() % dsn::kPayloadWords]; };
+  // Every client word recurs once a frame, so the latency rule cannot tell which copy
+  // a delivered word is. The scoreboard still holds every word to the model's cycle.
+  b.check_latency_rule = false;
+
+  // Frames whose line word 10 carries the image and the constant byte, from frame 1 on
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+  b.line.corrupt = [&](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++line_frames;
+    bool image = (data.byte(kImageByte % dsn::kWordBytes + 6) ^ key[6]) == kImageMfas;
+    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
+    images += image;
+  };
+  b.client.set_pattern(Pattern::always());
+  b.run(300);
+  b.tx_ready = Pattern::always();
+  b.run_until([&] { return b.line.words_out() >= 2 * kFrame + 1; }, 4 * kFrame, "frame 2 on the line");
+  b.write(DSN_REG_CTRL, 0);
+  b.run(2);
+  const uint64_t start_word = b.line.words_out();
+  const uint64_t start_cycle = b.cycle();
+  b.start_rx_model(b.rx_config());
+  r.check(start_word % kFrame < static_cast<uint64_t>(kImageWord),
+          "the receiver started at word %llu of a frame, after the image",
+          static_cast<unsigned long long>(start_word % kFrame));
+
+  // Client words and the first of the far end's data
+  uint64_t words = 0;
+  uint64_t far_end = 0;
+  uint64_t other_after = 0;
+  uint64_t first_far_end = UINT64_MAX;
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{b.top()->rx_client_tdata_o[2 * i]} | uint64_t{b.top()->rx_client_tdata_o[2 * i + 1]} << 32;
+    ++words;
+    if (b.history.find(data)) {
+      ++far_end;
+      first_far_end = std::min(first_far_end, b.cycle());
+    } else if (first_far_end != UINT64_MAX) {
+      ++other_after;
+    }
+  };
+
+  // In frame on the image, and still there just before the watchdog's limit
+  run_frames(b, 20);
+  const uint32_t early_status = b.read(DSN_REG_STATUS);
+  const dsn::RxStatus early = b.model->status();
+  r.check(early.in_frame && !early.mf_locked && early.bit_offset != 0 && (early_status & kLocked) ==
+              DSN_STATUS_IN_FRAME_MASK,
+          "20 frames in: model in frame %d, multiframe lock %d, bit offset %d, STATUS 0x%02x; in frame on the image "
+          "without multiframe lock expected", early.in_frame, early.mf_locked, early.bit_offset, early_status);
+  run_frames(b, kWatchdogFrames - 20 - 8);
+  const uint32_t before_oof = b.read(DSN_REG_OOF_EVENTS);
+  r.check(before_oof == 0 && b.model->counters().oof_events == 0,
+          "OOF_EVENTS reads %u, model %llu, some frames before the watchdog's limit, 0 expected", before_oof,
+          static_cast<unsigned long long>(b.model->counters().oof_events));
+  run_frames(b, frames - kWatchdogFrames + 8);
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  const uint32_t oof_events = b.read(DSN_REG_OOF_EVENTS);
+  b.each_cycle = nullptr;
+  const dsn::RxStatus model = b.model->status();
+  const dsn::Counters counters = b.model->counters();
+  const uint64_t bound = start_cycle + (kRecoverFrames + 1) * kFrame + b.latency + b.d_rx + kFrame;
+  r.note("receiver started at line word %llu in cycle %llu; %llu client words, %llu of them the far end's data, the "
+         "first in cycle %llu (bound %llu), %llu others after it; STATUS 0x%02x, OOF_EVENTS %u; model in frame %d at "
+         "bit offset %d, %llu watchdog exits, %llu decode exits, %llu results, %llu unsure",
+         static_cast<unsigned long long>(start_word), static_cast<unsigned long long>(start_cycle),
+         static_cast<unsigned long long>(words), static_cast<unsigned long long>(far_end),
+         static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
+         static_cast<unsigned long long>(other_after), status, oof_events, model.in_frame, model.bit_offset,
+         static_cast<unsigned long long>(counters.watchdog_exits), static_cast<unsigned long long>(counters.decode_exits),
+         static_cast<unsigned long long>(counters.decode_passes + counters.decode_failures),
+         static_cast<unsigned long long>(counters.decode_unsure));
+  r.check(images == line_frames && images >= frames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(model.in_frame && model.mf_locked && model.bit_offset == 0 && counters.watchdog_exits == 1 &&
+              counters.decode_exits == 0 && counters.oof_events == 1,
+          "model ends in frame %d, multiframe lock %d, at bit offset %d after %llu watchdog exits, %llu decode exits "
+          "and %llu OOF entries; the true frame at offset 0 after one watchdog exit expected",
+          model.in_frame, model.mf_locked, model.bit_offset, static_cast<unsigned long long>(counters.watchdog_exits),
+          static_cast<unsigned long long>(counters.decode_exits), static_cast<unsigned long long>(counters.oof_events));
+  r.check(counters.decode_unsure == 0, "the model cannot place the exit: %llu frame starts unsure",
+          static_cast<unsigned long long>(counters.decode_unsure));
+  r.check(oof_events == 1, "OOF_EVENTS reads %u, 1 expected", oof_events);
+  r.check((status & kLocked) == kLocked, "STATUS 0x%02x at the end, in frame and multiframe lock expected", status);
+  r.check(first_far_end <= bound && far_end > 20 * dsn::kPayloadWords && other_after == 0,
           "first client word of the far end's data in cycle %llu, by cycle %llu expected; %llu of %llu client words "
           "carry the far end's data, %llu other words after the first of them",
           static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
@@ -479,6 +610,267 @@ void test_rs_image_leave(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(b.rule.latency_errors()));
 }
 
+// ---------------------------------------------------------------------------
+// A new lock whose blocks take the numbers of blocks still departing
+
+// Receive line words from a far end of the testbench's own. Its chain starts at MFAS 0
+// like that of any far end after a reset, and the line carries it from frame `first_mfas`
+// on, so that a test chooses which block numbers the receiver sees first. The first
+// frame starts at line bit `first_bit`, which need not fall on a word boundary.
+class FarEnd {
+ public:
+  FarEnd(uint64_t seed, int first_mfas, uint64_t first_bit)
+      : first_mfas_(first_mfas), first_bit_(first_bit), rng_(seed) {
+    for (int f = 0; f < first_mfas; ++f) build();
+    index_ = dsn::kFrameWords;
+  }
+
+  uint64_t first_word() const { return first_bit_ / dsn::kWordBits; }
+  int first_mfas() const { return first_mfas_; }
+
+  // Line bit of frame `frame` of the chain, counted from its MFAS 0
+  uint64_t frame_bit(int64_t frame) const {
+    return first_bit_ + static_cast<uint64_t>(frame - first_mfas_) * dsn::kFrameBits;
+  }
+
+  // Next line word, with the bits below the first frame taken from `before`
+  Word next(const Word& before) {
+    if (index_ == dsn::kFrameWords) build();
+    const Word current = frame_[index_++];
+    const int shift = static_cast<int>(first_bit_ % dsn::kWordBits);
+    Word out = current;
+    if (shift) {
+      const Word low = started_ ? shift_down(previous_, dsn::kWordBits - shift)
+                                : shift_down(shift_up(before, dsn::kWordBits - shift), dsn::kWordBits - shift);
+      out = shift_up(current, shift);
+      for (int i = 0; i < 8; ++i) out.w[i] |= low.w[i];
+    }
+    previous_ = current;
+    started_ = true;
+    return out;
+  }
+
+ private:
+  void build() {
+    std::vector<Word> payload(dsn::kPayloadWords);
+    for (Word& word : payload) word = random_word(rng_);
+    frame_ = tx_.build_frame(payload, Mode::kStaircase);
+    index_ = 0;
+  }
+
+  int first_mfas_;
+  uint64_t first_bit_;
+  dsn::Xoshiro256 rng_;
+  dsn::TxModel tx_;
+  FrameWords frame_{};
+  int index_ = dsn::kFrameWords;
+  Word previous_;
+  bool started_ = false;
+};
+
+// One change of the far end: the running chain is at MFAS `old_mfas` when the new one
+// takes the line at `delta` bits past that frame's start. With `fas_loss` the old chain's
+// last five frames carry a bad FAS, so the receiver is out of frame but still in
+// multiframe lock when it finds the new position.
+struct Switch {
+  int old_mfas;
+  int new_mfas;
+  uint64_t delta = 0;
+  bool fas_loss = false;
+};
+
+// The line as the transmitter sends it up to the first switch, and the far ends after
+// it. Stall patterns mark rows of the old chain that must leave flagged, and bad FAS
+// take the old position away.
+class Splice {
+ public:
+  Splice(Bench& b, double ber, bool own_errors)
+      : bench_(b), ber_(ber), own_errors_(own_errors), channel_(b.options.seed + 7919) {}
+
+  // Line bit of B[row][column] of block `block` of chain `chain` (-1 the transmitter's)
+  uint64_t block_bit(int chain, int64_t block, int row, int column) const {
+    if (chain < 0) return tb::block_bit(bench_.line, block, row, column);
+    const int64_t slot = static_cast<int64_t>(dsn::kBlockSize) * block + row;
+    const int64_t frame = slot / dsn::kSlotsPerFrame;
+    return far_[chain]->frame_bit(frame) +
+           dsn::slot_bit_position(static_cast<int>(slot % dsn::kSlotsPerFrame), column);
+  }
+
+  uint64_t chain_frame_bit(int chain, int64_t frame) const {
+    return chain < 0 ? bench_.line.stream_bit_of_tx_word(frame * kFrame) : far_[chain]->frame_bit(frame);
+  }
+
+  // Adds the next far end, `old_mfas` counted in the chain that runs then
+  void add(const Switch& change) {
+    const int chain = static_cast<int>(far_.size()) - 1;
+    const uint64_t bit = chain_frame_bit(chain, change.old_mfas) + change.delta;
+    far_.push_back(std::make_unique<FarEnd>(bench_.options.seed * 977 + far_.size(), change.new_mfas, bit));
+  }
+
+  // Sixteen errors at the crossings of four rows and four columns of a block
+  void add_stall(int chain, int64_t block) {
+    const int rows[4] = {10, 101, 250, 409};
+    const int columns[4] = {3, 120, 333, 470};
+    for (int row : rows)
+      for (int column : columns) flip_bits_.insert(block_bit(chain, block, row, column));
+  }
+
+  // Six errors in the FAS of a frame, three over the in-frame tolerance
+  void add_bad_fas(int chain, int64_t frame) {
+    for (int bit = 0; bit < 48; bit += 8) flip_bits_.insert(chain_frame_bit(chain, frame) + bit);
+  }
+
+  size_t chains() const { return far_.size(); }
+  uint64_t first_bit(int chain) const { return far_[chain]->frame_bit(far_[chain]->first_mfas()); }
+
+  void apply(uint64_t index, Word& word) {
+    int chain = -1;
+    while (chain + 1 < static_cast<int>(far_.size()) && far_[chain + 1]->first_word() <= index) ++chain;
+    if (chain >= 0) {
+      Word before = word;
+      if (far_[chain]->first_word() == index && chain > 0 && far_[chain - 1]->first_word() < index)
+        before = far_[chain - 1]->next(word);
+      word = far_[chain]->next(before);
+      if (own_errors_) channel_.bsc(word, ber_);
+    }
+    const uint64_t first = index * dsn::kWordBits;
+    for (auto it = flip_bits_.lower_bound(first); it != flip_bits_.end() && *it < first + dsn::kWordBits; ++it)
+      word.flip_bit(static_cast<int>(*it - first));
+  }
+
+ private:
+  Bench& bench_;
+  double ber_;
+  bool own_errors_;
+  dsn::Channel channel_;
+  std::vector<std::unique_ptr<FarEnd>> far_;
+  std::set<uint64_t> flip_bits_;
+};
+
+// What the model delivers after each flush, for the seam counts
+struct SeamLog {
+  std::vector<uint64_t> flushes;
+  std::vector<std::pair<uint64_t, uint8_t>> expected;  // cycle and tuser
+};
+
+void watch_seams(Bench& b, SeamLog& log) {
+  b.each_cycle = [&b, &log] {
+    const uint64_t flushes = b.model->counters().flushes;
+    while (log.flushes.size() < flushes) log.flushes.push_back(b.cycle());
+  };
+  b.on_expected = [&log](const ClientOut& out) { log.expected.emplace_back(out.cycle, out.user); };
+}
+
+// The old chain's words that depart after the flush of a switch keep the protection and
+// flags of their blocks, while the new chain's first blocks arrive with the same numbers.
+// Each switch must have such words, or the test has missed its case.
+void check_seams(Result& r, Bench& b, const Splice& splice, const SeamLog& log) {
+  const uint64_t latency = b.model->config().latency + b.model->config().d_rx;
+  for (size_t chain = 0; chain < splice.chains(); ++chain) {
+    const uint64_t bit = splice.first_bit(static_cast<int>(chain));
+    if (!b.line.has_arrived(bit)) {
+      r.fail("switch %zu: its first line word never arrived", chain + 1);
+      continue;
+    }
+    const uint64_t arrival = b.line.arrival_of_bit(bit);
+    const auto flush = std::lower_bound(log.flushes.begin(), log.flushes.end(), arrival);
+    if (flush == log.flushes.end() || *flush > arrival + 12 * kFrame) {
+      r.fail("switch %zu: no flush in the model within 12 frames", chain + 1);
+      continue;
+    }
+    uint64_t kept = 0;
+    uint64_t kept_flagged = 0;
+    uint64_t released = 0;
+    for (const auto& word : log.expected) {
+      if (word.first <= *flush + b.model->config().d_rx || word.first > arrival + latency) continue;
+      if (word.second & dsn::kUserUnprotected) {
+        ++released;
+      } else {
+        ++kept;
+        kept_flagged += (word.second & dsn::kUserUncorrectable) != 0;
+      }
+    }
+    r.note("switch %zu: flush %llu cycles after the first new word; old words after it: %llu kept their "
+           "protection (%llu flagged uncorrectable), %llu unprotected",
+           chain + 1, static_cast<unsigned long long>(*flush - arrival), static_cast<unsigned long long>(kept),
+           static_cast<unsigned long long>(kept_flagged), static_cast<unsigned long long>(released));
+    r.check(kept > 0, "switch %zu: no protected word of the old chain departs after the flush", chain + 1);
+  }
+}
+
+// Far-end changes at one word a cycle. A new chain locks about six frames after it takes
+// the line at the old position and two to seven at a new one, and its lock's first frame
+// then carries the MFAS that the departing words had ten frames before (L = 2,541 cycles
+// is 9.96 frame times). So a new chain that starts ten frames behind the old one brings
+// its first blocks in while the old blocks of the same numbers depart. The stall
+// patterns go into the two old blocks that hold the starts of the frames ten and eight
+// before the flush, which are frozen when it comes.
+void seam_run(Result& r, const RunOptions& o, double ber, const std::vector<Switch>& plan, int first_frames,
+              bool four_lanes = false) {
+  Bench b(r, o, (first_frames + 40 * plan.size() + 60) * kFrame * 4);
+  if (four_lanes) {
+    LaneSetup setup;
+    setup.ber = ber;
+    lanes_start(b, setup);
+  } else {
+    loop_start(b, ber);
+  }
+  // With four lanes the line takes its errors after the far end's words
+  Splice splice(b, ber, !four_lanes);
+  int chain = -1;
+  for (const Switch& change : plan) {
+    // The flush comes four frames after the switch, or one after five bad FAS
+    const int flush_after = change.fas_loss ? 1 : 4;
+    for (int back : {10 - flush_after, 8 - flush_after}) {
+      const int64_t frame = change.old_mfas - back;
+      splice.add_stall(chain, frame * dsn::kSlotsPerFrame / dsn::kBlockSize);
+    }
+    if (change.fas_loss)
+      for (int back = 1; back <= 5; ++back) splice.add_bad_fas(chain, change.old_mfas - back);
+    splice.add(change);
+    ++chain;
+  }
+  b.line.corrupt = [&splice](uint64_t index, Word& word) { splice.apply(index, word); };
+  SeamLog log;
+  watch_seams(b, log);
+
+  const uint64_t last_bit = splice.first_bit(chain) + 30ull * dsn::kFrameBits;
+  b.run_until([&] { return b.line.has_arrived(last_bit); }, (first_frames + 40 * plan.size() + 40) * kFrame,
+              "thirty frames of the last far end");
+  const uint32_t status = b.read(DSN_REG_STATUS);
+  r.check((status & kLocked) == kLocked, "not locked on the last far end: STATUS 0x%02x", status);
+  const dsn::RxStatus model_status = b.model->status();
+  r.check(model_status.in_frame && model_status.mf_locked, "model not locked on the last far end");
+  b.each_cycle = nullptr;
+  finish_loop(r, b, false);
+  b.on_expected = nullptr;
+  check_seams(r, b, splice, log);
+  r.note("model: %llu flushes, %llu cut periods, %llu OOF events",
+         static_cast<unsigned long long>(b.model->counters().flushes),
+         static_cast<unsigned long long>(b.model->counters().cut_periods),
+         static_cast<unsigned long long>(b.model->counters().oof_events));
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+}
+
+// Restarts at the frame position of the old chain. The third one jumps to MFAS 232 so
+// that the fourth comes at MFAS 8 of the next multiframe, where the new chain locks at
+// MFAS 254 and 0 and its blocks 127, 0 and 1 meet the departing ones of the same numbers.
+const std::vector<Switch> kRestarts = {{40, 30}, {54, 44}, {68, 232}, {263, 253}, {277, 12}};
+
+// Realignments to a new bit position, each with a new chain. After five bad FAS the
+// new position is confirmed one frame after the switch while the old frames are still in
+// lock, so the old frame that the seam cuts is delivered up to the seam. In the last
+// switch the old frames' MFAS take the lock away first.
+const std::vector<Switch> kRealigns = {{40, 30, 1, true}, {54, 44, 4000, true}, {68, 58, 301, false}};
+
+void test_seam_restarts_ber0(Result& r, const RunOptions& o) { seam_run(r, o, 0.0, kRestarts, 40); }
+void test_seam_restarts_1p5e3(Result& r, const RunOptions& o) { seam_run(r, o, 1.5e-3, kRestarts, 40); }
+void test_seam_realign_ber0(Result& r, const RunOptions& o) { seam_run(r, o, 0.0, kRealigns, 40); }
+void test_seam_realign_1p5e3(Result& r, const RunOptions& o) { seam_run(r, o, 1.5e-3, kRealigns, 40); }
+void test_seam_lanes_restarts_ber0(Result& r, const RunOptions& o) { seam_run(r, o, 0.0, kRestarts, 40, true); }
+void test_seam_lanes_restarts_1p5e3(Result& r, const RunOptions& o) { seam_run(r, o, 1.5e-3, kRestarts, 40, true); }
+
 }  // namespace
 
 const std::vector<TestCase>& fault_test_cases() {
@@ -490,7 +882,14 @@ const std::vector<TestCase>& fault_test_cases() {
       {"lof_clear_cycle", test_lof_clear_cycle, Set::kCi},
       {"tx_mode_without_codec", test_tx_mode_without_codec, Set::kCiLite},
       {"fas_image_payload", test_fas_image_payload, Set::kCi},
+      {"fas_image_constant_mfas", test_fas_image_constant_mfas, Set::kLong},
       {"rs_image_leave", test_rs_image_leave, Set::kCiFull},
+      {"seam_restarts_ber0", test_seam_restarts_ber0, Set::kCiLite},
+      {"seam_restarts_1.5e-3", test_seam_restarts_1p5e3, Set::kCiFull},
+      {"seam_realign_ber0", test_seam_realign_ber0, Set::kCiLite},
+      {"seam_realign_1.5e-3", test_seam_realign_1p5e3, Set::kCiFull},
+      {"seam_lanes_restarts_ber0", test_seam_lanes_restarts_ber0, Set::kLong},
+      {"seam_lanes_restarts_1.5e-3", test_seam_lanes_restarts_1p5e3, Set::kLong},
   };
   return cases;
 }
