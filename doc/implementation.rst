@@ -325,9 +325,8 @@ as follows:
 These are ``make synth-unit-dsn_syndrome_store_formal`` on commit 1cd9c00
 and ``make synth-unit-dsn_window_scheduler_formal`` on commit 0a4cae6, each
 run by ``make pnr`` at two threads (6 s of processor time each). On commit
-e220c14 the scheduler's wrapper gives 35,048 cells and +309 ps, with its
-worst path from ``resp_i`` into the router's update register (Layouts of the
-changed units). The store's earlier run, on older RTL and under the border budgets that are now
+323c509 the scheduler's wrapper gives 35,104 cells and +322 ps, with its
+worst path in the same place (Layouts of the changed units). The store's earlier run, on older RTL and under the border budgets that are now
 retired, had its worst path on the read path at +472 ps. With the common
 budget on ``arriving_slot_i`` it now misses alone by 54 ps into the lane
 queues, and ``upd_i`` meets with +13 ps. Its layout estimate meets with
@@ -1440,7 +1439,13 @@ The five were laid out again on commit e220c14 with
 ``make pnr PNR_UNIT=NAME PNR_CORES=2 SYN_THREADS=2``, and each routed
 netlist was proved equal to that RTL with
 ``make equiv PNR_UNIT=NAME SYN_THREADS=2``. At most two runs went at once,
-on a machine shared with other work.
+on a machine shared with other work. During these runs the scheduler's
+period unit changed once more, so that the row flags of a block recorded
+since a flush wait until the words from before the flush have left
+(``dsn_sched_period.sv``). The scheduler's wrapper was therefore laid out
+and proved again on commit 323c509, and its rows below are of that run. The
+other thirteen units elaborate on commit 323c509 to the same text as on
+e220c14.
 
 To find these units we elaborated each of the fourteen on the commit of its
 last layout and on commit e220c14, with the command that
@@ -1493,7 +1498,7 @@ decoder, which the transmit RS stage does not hold.
    * - ``dsn_window_scheduler_formal``
      - 0a4cae6
      - ``dsn_sched_flags.sv``, ``dsn_sched_issue.sv``,
-       ``dsn_window_scheduler.sv``, ``dsn_fec_pkg.sv``,
+       ``dsn_sched_period.sv``, ``dsn_window_scheduler.sv``, ``dsn_fec_pkg.sv``,
        ``syn/formal/dsn_window_scheduler_formal.sv``
      - changed
    * - ``dsn_tx_rs_stage``
@@ -1578,14 +1583,14 @@ run started and ended.
      - 6:48, 0.69 GB, 13 / 15
      - proved, 2:20, 1.3 GB
    * - ``dsn_window_scheduler_formal``
-     - 39,708
-     - +746 / +873
-     - +22 / +7
-     - +1,726 / +1,888
-     - +55 / +30
-     - 946
-     - 6:47, 0.73 GB, 20 / 13
-     - proved, 55 s, 0.92 GB
+     - 39,724
+     - +749 / +866
+     - +18 / +8
+     - +1,723 / +1,869
+     - +40 / +26
+     - 979
+     - 3:01, 0.73 GB, 4.1 / 3.3
+     - proved, 27 s, 0.97 GB
    * - ``dsn_rx_rs_stage``
      - 293,583
      - +1,311 / +1,660
@@ -1596,7 +1601,7 @@ run started and ended.
      - 24:46, 3.9 GB, 14 / 9.3
      - proved, 4:46, 4.6 GB
 
-Each proof ran right after its layout, at loads of 9.3 to 20. The
+Each proof ran right after its layout, at loads of 3.3 to 20. The
 synthesis that each layout starts from gave:
 
 .. list-table::
@@ -1623,10 +1628,10 @@ synthesis that each layout starts from gave:
      - +774
      - +609
    * - ``dsn_window_scheduler_formal``
-     - 35,048
-     - 8,543
-     - +309
-     - +282
+     - 35,104
+     - 8,576
+     - +322
+     - +454
    * - ``dsn_rx_rs_stage``
      - 267,373
      - 28,453
@@ -1636,7 +1641,7 @@ synthesis that each layout starts from gave:
 The register file has 29 registers fewer than before, because the monitor
 no longer keeps its own copies of the signal-degrade threshold and frame
 count. The scheduler wrapper's worst path in synthesis runs from ``resp_i``
-into the router's update register (``u_route.upd_q``). The worst setup
+into the router's buffer (``u_route.buffer_q``). The worst setup
 paths of the layouts at the slow corner are the register file's
 ``apb_resp_o``, the aligner's candidate register, the deframer's first
 rotation stage (``s1_rotated``), the scheduler's protection flags
@@ -1684,7 +1689,8 @@ layout, so an unchanged elaboration gave the same layout. The runs took:
      - proved, 10:53, 6.4 GB, 11 / 8.4
 
 ``make pnr-summary`` over all fourteen units, on the check logs of these
-nine runs and of the five above, passes on every line. Every net is routed
+nine runs and of the five above (the scheduler's of commit 323c509), passes
+on every line. Every net is routed
 and the router left no DRC violation in any of them. The smallest margins
 are the window memory's setup of +225 ps at the slow corner, the
 deframer's hold of +4 ps at the fast corner and the framer's removal of
