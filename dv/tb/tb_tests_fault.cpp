@@ -225,9 +225,43 @@ void test_tx_mode_without_codec(Result& r, const RunOptions& o) {
 // within a frame and confirms a frame later, so the receiver is in frame on the true
 // position by s0 + 27. Its first payload word is then delivered L + D_RX cycles after
 // the arrival of its last byte.
+// An exact FAS at payload word 10 of every frame, placed after scrambling
+constexpr int kImageWord = 10;
+constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
+constexpr uint8_t kFasImage[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
+
+// Frames on the line from frame 1 on, and those whose word 10 carries the image
+struct ImageCount {
+  uint64_t images = 0;
+  uint64_t line_frames = 0;
+};
+
+// The image, and after it a byte that the receiver descrambles as an MFAS that counts on,
+// with the scrambler byte of frame byte 6
+void place_counting_image(Bench& b) {
+  const std::vector<uint8_t>* key = &dsn::scrambler_keystream_bytes();
+  b.client.shape = [&b, key](Word& word) {
+    const uint64_t sequence = b.history.size();
+    if (sequence % dsn::kPayloadWords != kImageWord) return;
+    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
+    for (int i = 0; i < 6; ++i) word.set_byte(i, (*key)[kImageByte + i] ^ kFasImage[i]);
+    word.set_byte(6, (*key)[kImageByte + 6] ^ (*key)[6] ^ static_cast<uint8_t>((frame + 37) % dsn::kMfFrames));
+  };
+}
+
+// Counts the image on the line, and with an mfas of 0 or more the byte after it as well
+void count_images(Bench& b, ImageCount& count, int mfas = -1) {
+  const std::vector<uint8_t>* key = &dsn::scrambler_keystream_bytes();
+  b.line.corrupt = [&count, key, mfas](uint64_t word, Word& data) {
+    if (word % kFrame != kImageWord || word < kFrame) return;
+    ++count.line_frames;
+    bool image = mfas < 0 || (data.byte(kImageByte % dsn::kWordBytes + 6) ^ (*key)[6]) == mfas;
+    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == kFasImage[i];
+    count.images += image;
+  };
+}
+
 void test_fas_image_payload(Result& r, const RunOptions& o) {
-  constexpr int kImageWord = 10;
-  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
   constexpr uint64_t kRecoverFrames = 27;
   constexpr uint64_t kFrames = 44;
   Bench b(r, o, (kFrames + 60) * kFrame * 4);
@@ -237,27 +271,9 @@ void test_fas_image_payload(Result& r, const RunOptions& o) {
   b.set_rx_force(2);
   b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
 
-  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
-  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
-  b.client.shape = [&](Word& word) {
-    const uint64_t sequence = b.history.size();
-    if (sequence % dsn::kPayloadWords != kImageWord) return;
-    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
-    for (int i = 0; i < 6; ++i) word.set_byte(i, key[kImageByte + i] ^ fas[i]);
-    // The receiver descrambles the byte after the image as an MFAS, with the scrambler
-    // byte of frame byte 6
-    word.set_byte(6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>((frame + 37) % dsn::kMfFrames));
-  };
-  // Frames whose line word 10 carries the image, from frame 1 on
-  uint64_t images = 0;
-  uint64_t line_frames = 0;
-  b.line.corrupt = [&](uint64_t word, Word& data) {
-    if (word % kFrame != kImageWord || word < kFrame) return;
-    ++line_frames;
-    bool image = true;
-    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
-    images += image;
-  };
+  place_counting_image(b);
+  ImageCount count;
+  count_images(b, count);
   b.client.set_pattern(Pattern::always());
   b.run(300);
   b.tx_ready = Pattern::always();
@@ -304,8 +320,8 @@ void test_fas_image_payload(Result& r, const RunOptions& o) {
          static_cast<unsigned long long>(counters.decode_failures),
          static_cast<unsigned long long>(counters.decode_passes),
          static_cast<unsigned long long>(counters.decode_exits));
-  r.check(images == line_frames && images >= kFrames, "%llu of %llu frames carry the image at word 10",
-          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(count.images == count.line_frames && count.images >= kFrames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(count.images), static_cast<unsigned long long>(count.line_frames));
   r.check(model.in_frame && model.mf_locked && model.bit_offset == 0 && counters.decode_exits == 1,
           "model ends in frame %d, multiframe lock %d, at bit offset %d after %llu exits, the true frame at offset 0 "
           "after one exit expected", model.in_frame, model.mf_locked, model.bit_offset,
@@ -333,8 +349,6 @@ void test_fas_image_payload(Result& r, const RunOptions& o) {
 // (frame 3 + 1,024), the true FAS follows within the frame and confirms a frame later,
 // and the far end's data is then delivered as the model gives it.
 void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
-  constexpr int kImageWord = 10;
-  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
   constexpr uint64_t kWatchdogFrames = 1024;
   constexpr uint64_t kRecoverFrames = 3 + kWatchdogFrames + 4;
   const uint64_t frames = kRecoverFrames + 40;
@@ -346,12 +360,11 @@ void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
   b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
 
   const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
-  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
   constexpr uint8_t kImageMfas = 0x5A;
   std::vector<Word> pattern(dsn::kPayloadWords);
   dsn::Xoshiro256 rng(dsn::named_seed("fas image constant mfas"));
   for (Word& word : pattern) word = random_word(rng);
-  for (int i = 0; i < 6; ++i) pattern[kImageWord].set_byte(i, key[kImageByte + i] ^ fas[i]);
+  for (int i = 0; i < 6; ++i) pattern[kImageWord].set_byte(i, key[kImageByte + i] ^ kFasImage[i]);
   pattern[kImageWord].set_byte(6, key[kImageByte + 6] ^ key[6] ^ kImageMfas);
   b.client.shape = [&](Word& word) { word = pattern[b.history.size() % dsn::kPayloadWords]; };
   // Every client word recurs once a frame, so the latency rule cannot tell which copy
@@ -359,15 +372,8 @@ void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
   b.check_latency_rule = false;
 
   // Frames whose line word 10 carries the image and the constant byte, from frame 1 on
-  uint64_t images = 0;
-  uint64_t line_frames = 0;
-  b.line.corrupt = [&](uint64_t word, Word& data) {
-    if (word % kFrame != kImageWord || word < kFrame) return;
-    ++line_frames;
-    bool image = (data.byte(kImageByte % dsn::kWordBytes + 6) ^ key[6]) == kImageMfas;
-    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
-    images += image;
-  };
+  ImageCount count;
+  count_images(b, count, kImageMfas);
   b.client.set_pattern(Pattern::always());
   b.run(300);
   b.tx_ready = Pattern::always();
@@ -430,8 +436,8 @@ void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
          static_cast<unsigned long long>(counters.watchdog_exits), static_cast<unsigned long long>(counters.decode_exits),
          static_cast<unsigned long long>(counters.decode_passes + counters.decode_failures),
          static_cast<unsigned long long>(counters.decode_unsure));
-  r.check(images == line_frames && images >= frames, "%llu of %llu frames carry the image at word 10",
-          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(count.images == count.line_frames && count.images >= frames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(count.images), static_cast<unsigned long long>(count.line_frames));
   r.check(model.in_frame && model.mf_locked && model.bit_offset == 0 && counters.watchdog_exits == 1 &&
               counters.decode_exits == 0 && counters.oof_events == 1,
           "model ends in frame %d, multiframe lock %d, at bit offset %d after %llu watchdog exits, %llu decode exits "
@@ -465,8 +471,6 @@ void test_fas_image_constant_mfas(Result& r, const RunOptions& o) {
 // and no model can follow the words exactly. The run has no model, and every word is
 // held to the rules that do not depend on that frame.
 void test_rs_image_leave(Result& r, const RunOptions& o) {
-  constexpr int kImageWord = 10;
-  constexpr int kImageByte = dsn::kOhBytes + kImageWord * dsn::kWordBytes;
   constexpr uint64_t kRecoverFrames = 13;
   constexpr uint64_t kFrames = 30;
   constexpr uint32_t kRsCodewords = 4 * 16;
@@ -485,24 +489,9 @@ void test_rs_image_leave(Result& r, const RunOptions& o) {
   b.tx.datapath_reset();
   b.tx.set_mode_register(Mode::kRs);
 
-  const std::vector<uint8_t>& key = dsn::scrambler_keystream_bytes();
-  const uint8_t fas[6] = {0xF6, 0xF6, 0xF6, 0x28, 0x28, 0x28};
-  b.client.shape = [&](Word& word) {
-    const uint64_t sequence = b.history.size();
-    if (sequence % dsn::kPayloadWords != kImageWord) return;
-    const uint64_t frame = 1 + sequence / dsn::kPayloadWords;
-    for (int i = 0; i < 6; ++i) word.set_byte(i, key[kImageByte + i] ^ fas[i]);
-    word.set_byte(6, key[kImageByte + 6] ^ key[6] ^ static_cast<uint8_t>((frame + 37) % dsn::kMfFrames));
-  };
-  uint64_t images = 0;
-  uint64_t line_frames = 0;
-  b.line.corrupt = [&](uint64_t word, Word& data) {
-    if (word % kFrame != kImageWord || word < kFrame) return;
-    ++line_frames;
-    bool image = true;
-    for (int i = 0; i < 6; ++i) image &= data.byte(kImageByte % dsn::kWordBytes + i) == fas[i];
-    images += image;
-  };
+  place_counting_image(b);
+  ImageCount count;
+  count_images(b, count);
   b.client.set_pattern(Pattern::always());
   b.run(300);
   b.tx_ready = Pattern::always();
@@ -568,8 +557,8 @@ void test_rs_image_leave(Result& r, const RunOptions& o) {
          static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(far_end_flagged),
          static_cast<unsigned long long>(first_far_end), static_cast<unsigned long long>(bound),
          static_cast<unsigned long long>(other_after), status, mode, oof_events, uncorrectable, corrected);
-  r.check(images == line_frames && images >= kFrames, "%llu of %llu frames carry the image at word 10",
-          static_cast<unsigned long long>(images), static_cast<unsigned long long>(line_frames));
+  r.check(count.images == count.line_frames && count.images >= kFrames, "%llu of %llu frames carry the image at word 10",
+          static_cast<unsigned long long>(count.images), static_cast<unsigned long long>(count.line_frames));
   r.check(image_words > 0 && image_unflagged == 0 && image_uncorrectable > 0,
           "%llu words of the image frames, %llu of them unflagged or not in RS mode and %llu uncorrectable",
           static_cast<unsigned long long>(image_words), static_cast<unsigned long long>(image_unflagged),
