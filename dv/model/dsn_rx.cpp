@@ -155,7 +155,8 @@ struct RxModel::Impl {
   int word_in_frame = 0;
   int bad_fas = 0;
   uint64_t search_from = 0;  // first stream bit offset to search
-  std::set<uint64_t> candidates;
+  bool has_candidate = false;
+  uint64_t candidate = 0;  // stream bit of the candidate FAS
   uint64_t oof_words = 0;
   uint64_t in_frame_words = 0;
 
@@ -407,22 +408,34 @@ struct RxModel::Impl {
   }
 
   // The search looks only at bits that arrive after it starts, so a FAS seen
-  // before the aligner went out of frame is no candidate. Returns the stream bit
-  // of a confirming FAS, or UINT64_MAX.
+  // before the aligner went out of frame is no candidate. It follows one
+  // candidate, the earliest match, until the FAS one frame on confirms it or
+  // fails, and then goes on from the line word of that check. Returns the
+  // stream bit of a confirming FAS, or UINT64_MAX.
   uint64_t search() {
-    // Offsets whose alignment word is now complete
     const uint64_t end = raw_count * kWordBits;
     for (uint64_t b = search_from; b + kFasBits <= end; ++b) {
-      if (fas_at(b) != kFasValue) continue;
-      const bool confirmed = b >= static_cast<uint64_t>(kFrameBits) && candidates.count(b - kFrameBits);
-      candidates.insert(b);
-      if (confirmed) {
-        search_from = b + 1;
-        return b;
+      if (has_candidate) {
+        const uint64_t check = candidate + kFrameBits;
+        if (check + kFasBits > end) break;
+        b = check;
+        has_candidate = false;
+        if (fas_at(b) == kFasValue) {
+          search_from = b + 1;
+          return b;
+        }
+        search_from = b / kWordBits * kWordBits;
+        b = search_from - 1;
+        continue;
       }
+      if (fas_at(b) != kFasValue) continue;
+      has_candidate = true;
+      candidate = b;
+      search_from = b + 1;
     }
-    search_from = end >= kFasBits ? end - kFasBits + 1 : 0;
-    while (!candidates.empty() && *candidates.begin() + kFrameBits + kFasBits < end) candidates.erase(candidates.begin());
+    if (has_candidate) return UINT64_MAX;
+    const uint64_t next = end >= kFasBits ? end - kFasBits + 1 : 0;
+    search_from = std::max(search_from, next);
     return UINT64_MAX;
   }
 
@@ -435,14 +448,14 @@ struct RxModel::Impl {
     in_frame = false;
     have_position = false;
     bad_fas = 0;
-    candidates.clear();
+    has_candidate = false;
     search_from = raw_count * kWordBits;
   }
 
   // The confirming FAS starts the first aligned frame; the candidate one
   // frame earlier has passed and is not delivered.
   void adopt(uint64_t b) {
-    candidates.clear();
+    has_candidate = false;
     const bool same = have_position && b >= frame_bit && (b - frame_bit) % kFrameBits == 0;
     in_frame = true;
     bad_fas = 0;
@@ -596,7 +609,7 @@ struct RxModel::Impl {
         if (undecodable) ++counters.decode_exits;
         clear_failures();
         restart_watchdog();
-        candidates.clear();
+        has_candidate = false;
         search_from = exit_by_decoding ? frame_bit + kFasBits : raw_count * kWordBits;
       }
     }

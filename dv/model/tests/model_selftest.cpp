@@ -1210,6 +1210,49 @@ void test_link_realign() {
 }
 
 
+// An exact FAS in the junk ahead of the first frame is the only candidate until
+// it fails one frame on, so the true FAS that follows it within that frame is
+// ignored and the aligner goes in frame at the true chain's third FAS.
+void test_link_one_candidate() {
+  constexpr uint64_t kDecoy = 1000;
+  constexpr uint64_t kFirst = 70000;
+  TxModel tx;
+  std::vector<uint8_t> stream;
+  Xoshiro256 junk(named_seed("one candidate"));
+  for (uint64_t n = 0; n < kFirst; ++n) stream.push_back(junk.next() & 1);
+  for (int f = 0; f < 5; ++f) {
+    const FrameWords line = tx.build_frame(std::vector<Word>{}, Mode::kStaircase);
+    for (const Word& w : line)
+      for (int b = 0; b < kWordBits; ++b) stream.push_back(w.bit(b));
+  }
+  for (int i = 0; i < 48; ++i) stream[kDecoy + i] = stream[kFirst + i];
+
+  // The decoy and the true chain must be the only exact FAS before the chain
+  auto exact_at = [&](uint64_t n) {
+    for (int i = 0; i < 48; ++i)
+      if (stream[n + i] != stream[kFirst + i]) return false;
+    return true;
+  };
+  bool clean_junk = true;
+  for (uint64_t n = 0; n < kFirst + kFrameBits; ++n)
+    if (n != kDecoy && n != kFirst && exact_at(n)) clean_junk = false;
+  check(clean_junk, "one candidate: the stream has no exact FAS besides the decoy and the chain");
+
+  RxModel rx(staircase_config());
+  const uint64_t words = stream.size() / kWordBits;
+  int64_t in_frame_word = -1;
+  for (uint64_t k = 0; k < words; ++k) {
+    Word w;
+    for (int b = 0; b < kWordBits; ++b) w.set_bit(b, stream[k * kWordBits + b]);
+    rx.push(k + 1, w);
+    if (in_frame_word < 0 && rx.status().in_frame) in_frame_word = static_cast<int64_t>(k);
+  }
+  const int64_t expected = static_cast<int64_t>((kFirst + 2 * kFrameBits + 47) / kWordBits);
+  check(in_frame_word == expected && rx.status().bit_offset == static_cast<int>(kFirst % kWordBits),
+        "one candidate: a decoy FAS holds the search for a frame (in frame at line word " +
+            std::to_string(in_frame_word) + ", expected " + std::to_string(expected) + ")");
+}
+
 // After lock the first whole block is not decoded: no flip lands in it and its
 // words are flagged. The blocks after it are decoded, and protection starts after
 // the first of them that freezes clean, a few blocks on at 1e-3.
@@ -2144,6 +2187,7 @@ int main() {
   test_link_errors();
   test_link_frame_corr();
   test_link_realign();
+  test_link_one_candidate();
   test_link_first_block();
   test_link_lof_half_decoded();
   test_link_fas_loss();
