@@ -347,43 +347,45 @@ struct DeskewModel::Impl {
     }
     for (Lane& lane : lanes) lane.fifo.pop_front();
 
-    // MFAS copies of one lane frame, compared at the last of them
+    // MFAS copies of one lane frame
     if (position == 0) {
       frame_from_start = true;
       for (int& copy : copies) copy = -1;
     }
+    int carried = -1;  // logical lane whose copy this word carries
     for (int q = 0; q < kLineLanes; ++q) {
       if (position != lane_marker_position(q)) continue;
       LaneWord part;
       part.w[0] = word.w[2 * q];
       part.w[1] = word.w[2 * q + 1];
       copies[q] = mfas_copy(q, part);
+      carried = q;
     }
     const bool was_locked = status.locked;
+    bool lost_multiframe = false;
     if (position == lane_marker_position(1) && frame_from_start) {
       bool agree = true;
       for (int q = 1; q < kLineLanes; ++q) agree &= copies[q] == copies[0];
       status.mfas_disagree = !agree;
-      bool lost_multiframe = false;
-      if (status.locked) {
-        // Locked: every lane's copy against the multiframe number, counted on by one
-        multiframe = (multiframe + 1) % kMfFrames;
-        for (int q = 0; q < kLineLanes; ++q) {
-          misses[q] = copies[q] == multiframe ? 0 : misses[q] + 1;
-          lost_multiframe |= misses[q] >= cfg.mfas_mismatch_frames;
-        }
-      } else {
+      if (!status.locked) {
         mfas_mismatches = agree ? 0 : mfas_mismatches + 1;
         lost_multiframe = mfas_mismatches >= cfg.mfas_mismatch_frames;
         if (agree) lock(copies[0]);
       }
-      if (lost_multiframe) {
-        ++status.mfas_errors;
-        status.cause_mfas = true;
-        drop(false, false, false, true, false);
-        return;
-      }
     }
+
+    // Locked: each copy against the multiframe number as its word is read
+    if (was_locked && carried >= 0) {
+      misses[carried] = copies[carried] == multiframe ? 0 : misses[carried] + 1;
+      lost_multiframe = misses[carried] >= cfg.mfas_mismatch_frames;
+    }
+    if (lost_multiframe) {
+      ++status.mfas_errors;
+      status.cause_mfas = true;
+      drop(false, false, false, true, false);
+      return;
+    }
+    if (was_locked && position == kFrameWords - 1) multiframe = (multiframe + 1) % kMfFrames;
     if (was_locked) out.push_back(word);
   }
 

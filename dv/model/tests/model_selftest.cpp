@@ -2020,6 +2020,7 @@ struct LaneRun {
   std::array<int, kLineLanes> order = {0, 1, 2, 3};
   std::array<uint64_t, kLineLanes> skew = {0, 0, 0, 0};
   int frames = 8;
+  bool payload = false;  // random client words, so every line word is unique
   // Called before each transmit word goes into the lanes, with its number
   std::function<void(uint64_t, std::array<std::vector<uint8_t>, kLineLanes>&)> before;
 };
@@ -2045,7 +2046,10 @@ LaneOutcome run_lanes(const LaneRun& run) {
   uint64_t cycle = 0;
   int64_t expect = -1;
   for (int f = 0; f < run.frames; ++f) {
-    const FrameWords line = tx.build_frame(std::vector<Word>{}, Mode::kStaircase);
+    std::vector<Word> client(run.payload ? kPayloadWords : 0);
+    for (Word& w : client)
+      for (uint64_t& x : w.w) x = rng.next();
+    const FrameWords line = tx.build_frame(client, Mode::kStaircase);
     for (const Word& w : line) {
       sent.push_back(w);
       std::array<std::vector<uint8_t>, kLineLanes> quarter;
@@ -2163,6 +2167,36 @@ void test_deskew() {
         "deskew: a lane replaced by noise loses the lock" + lane_text(o));
 }
 
+// Locked, each lane's MFAS copy is compared as its word is read. Five wrong
+// copies of one lane drop the lock at the word that carries the fifth, so the
+// words of that frame from its start (lane 0) or from word 63 (lane 3) on are
+// lost.
+void test_deskew_copy_timing() {
+  constexpr int kFirstWrong = 5;
+  for (int logical : {0, 3}) {
+    const int position = lane_marker_position(logical);
+    LaneRun run;
+    run.frames = 11;
+    run.payload = true;
+    run.before = [&](uint64_t word, std::array<std::vector<uint8_t>, kLineLanes>& quarter) {
+      if (word < static_cast<uint64_t>(kFirstWrong) * kFrameWords || static_cast<int>(word % kFrameWords) != position)
+        return;
+      quarter[logical][kMarkerBits] ^= 1;
+    };
+    const LaneOutcome o = run_lanes(run);
+    const int64_t last = static_cast<int64_t>(kFirstWrong + 4) * kFrameWords + position - 1;
+    const bool locked_first = o.ever_locked && o.first_word >= 0 && o.first_word < kFirstWrong * kFrameWords &&
+                              o.first_word % kFrameWords == lane_marker_position(1) + 1;
+    // The four wrong copies before the fifth are delivered as they came
+    check(locked_first && o.wrong == 4 && o.first_word + static_cast<int64_t>(o.words) - 1 == last &&
+              o.status.lost_mfas && !o.status.locked,
+          "deskew: the fifth wrong copy of logical lane " + std::to_string(logical) +
+              " drops the lock at its own word (last word out " +
+              std::to_string(o.first_word + static_cast<int64_t>(o.words) - 1) + ", expected " +
+              std::to_string(last) + ")" + lane_text(o));
+  }
+}
+
 int main() {
   test_fields();
   test_bch_encode(BchCodec::production(), "t=3");
@@ -2203,6 +2237,7 @@ int main() {
   test_link_modes();
   test_lane_markers();
   test_deskew();
+  test_deskew_copy_timing();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }
