@@ -1210,6 +1210,49 @@ void test_link_realign() {
 }
 
 
+// An exact FAS in the junk ahead of the first frame is the only candidate until
+// it fails one frame on, so the true FAS that follows it within that frame is
+// ignored and the aligner goes in frame at the true chain's third FAS.
+void test_link_one_candidate() {
+  constexpr uint64_t kDecoy = 1000;
+  constexpr uint64_t kFirst = 70000;
+  TxModel tx;
+  std::vector<uint8_t> stream;
+  Xoshiro256 junk(named_seed("one candidate"));
+  for (uint64_t n = 0; n < kFirst; ++n) stream.push_back(junk.next() & 1);
+  for (int f = 0; f < 5; ++f) {
+    const FrameWords line = tx.build_frame(std::vector<Word>{}, Mode::kStaircase);
+    for (const Word& w : line)
+      for (int b = 0; b < kWordBits; ++b) stream.push_back(w.bit(b));
+  }
+  for (int i = 0; i < 48; ++i) stream[kDecoy + i] = stream[kFirst + i];
+
+  // The decoy and the true chain must be the only exact FAS before the chain
+  auto exact_at = [&](uint64_t n) {
+    for (int i = 0; i < 48; ++i)
+      if (stream[n + i] != stream[kFirst + i]) return false;
+    return true;
+  };
+  bool clean_junk = true;
+  for (uint64_t n = 0; n < kFirst + kFrameBits; ++n)
+    if (n != kDecoy && n != kFirst && exact_at(n)) clean_junk = false;
+  check(clean_junk, "one candidate: the stream has no exact FAS besides the decoy and the chain");
+
+  RxModel rx(staircase_config());
+  const uint64_t words = stream.size() / kWordBits;
+  int64_t in_frame_word = -1;
+  for (uint64_t k = 0; k < words; ++k) {
+    Word w;
+    for (int b = 0; b < kWordBits; ++b) w.set_bit(b, stream[k * kWordBits + b]);
+    rx.push(k + 1, w);
+    if (in_frame_word < 0 && rx.status().in_frame) in_frame_word = static_cast<int64_t>(k);
+  }
+  const int64_t expected = static_cast<int64_t>((kFirst + 2 * kFrameBits + 47) / kWordBits);
+  check(in_frame_word == expected && rx.status().bit_offset == static_cast<int>(kFirst % kWordBits),
+        "one candidate: a decoy FAS holds the search for a frame (in frame at line word " +
+            std::to_string(in_frame_word) + ", expected " + std::to_string(expected) + ")");
+}
+
 // After lock the first whole block is not decoded: no flip lands in it and its
 // words are flagged. The blocks after it are decoded, and protection starts after
 // the first of them that freezes clean, a few blocks on at 1e-3.
@@ -1977,6 +2020,7 @@ struct LaneRun {
   std::array<int, kLineLanes> order = {0, 1, 2, 3};
   std::array<uint64_t, kLineLanes> skew = {0, 0, 0, 0};
   int frames = 8;
+  bool payload = false;  // random client words, so every line word is unique
   // Called before each transmit word goes into the lanes, with its number
   std::function<void(uint64_t, std::array<std::vector<uint8_t>, kLineLanes>&)> before;
 };
@@ -2002,7 +2046,10 @@ LaneOutcome run_lanes(const LaneRun& run) {
   uint64_t cycle = 0;
   int64_t expect = -1;
   for (int f = 0; f < run.frames; ++f) {
-    const FrameWords line = tx.build_frame(std::vector<Word>{}, Mode::kStaircase);
+    std::vector<Word> client(run.payload ? kPayloadWords : 0);
+    for (Word& w : client)
+      for (uint64_t& x : w.w) x = rng.next();
+    const FrameWords line = tx.build_frame(client, Mode::kStaircase);
     for (const Word& w : line) {
       sent.push_back(w);
       std::array<std::vector<uint8_t>, kLineLanes> quarter;
@@ -2120,6 +2167,36 @@ void test_deskew() {
         "deskew: a lane replaced by noise loses the lock" + lane_text(o));
 }
 
+// Locked, each lane's MFAS copy is compared as its word is read. Five wrong
+// copies of one lane drop the lock at the word that carries the fifth, so the
+// words of that frame from its start (lane 0) or from word 63 (lane 3) on are
+// lost.
+void test_deskew_copy_timing() {
+  constexpr int kFirstWrong = 5;
+  for (int logical : {0, 3}) {
+    const int position = lane_marker_position(logical);
+    LaneRun run;
+    run.frames = 11;
+    run.payload = true;
+    run.before = [&](uint64_t word, std::array<std::vector<uint8_t>, kLineLanes>& quarter) {
+      if (word < static_cast<uint64_t>(kFirstWrong) * kFrameWords || static_cast<int>(word % kFrameWords) != position)
+        return;
+      quarter[logical][kMarkerBits] ^= 1;
+    };
+    const LaneOutcome o = run_lanes(run);
+    const int64_t last = static_cast<int64_t>(kFirstWrong + 4) * kFrameWords + position - 1;
+    const bool locked_first = o.ever_locked && o.first_word >= 0 && o.first_word < kFirstWrong * kFrameWords &&
+                              o.first_word % kFrameWords == lane_marker_position(1) + 1;
+    // The four wrong copies before the fifth are delivered as they came
+    check(locked_first && o.wrong == 4 && o.first_word + static_cast<int64_t>(o.words) - 1 == last &&
+              o.status.lost_mfas && !o.status.locked,
+          "deskew: the fifth wrong copy of logical lane " + std::to_string(logical) +
+              " drops the lock at its own word (last word out " +
+              std::to_string(o.first_word + static_cast<int64_t>(o.words) - 1) + ", expected " +
+              std::to_string(last) + ")" + lane_text(o));
+  }
+}
+
 int main() {
   test_fields();
   test_bch_encode(BchCodec::production(), "t=3");
@@ -2144,6 +2221,7 @@ int main() {
   test_link_errors();
   test_link_frame_corr();
   test_link_realign();
+  test_link_one_candidate();
   test_link_first_block();
   test_link_lof_half_decoded();
   test_link_fas_loss();
@@ -2159,6 +2237,7 @@ int main() {
   test_link_modes();
   test_lane_markers();
   test_deskew();
+  test_deskew_copy_timing();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }
