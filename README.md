@@ -156,6 +156,6 @@ runner fails on any other failure and on a listed test that passes.
 | Mark image in four-lane mode | An image of a mark in one lane's payload can keep the deskew unit from locking, with the lane map or the MFAS cause. Nothing then reaches the receive aligner, so neither its failure count nor its watchdog moves, the lanes are never sent away, and the receiver stays on the image. No test shows it. |
 | Leaving a position | Two statements of the specification are not exact yet. An RS frame's result is counted at most 600 cycles after the last word of its row 3, and the text does not relate that bound to the frame time into which the RS part of `FRAME_CORR` counts the frame's corrections. After an image is left the text says the true FAS is found next, which holds for one image, while several images in a frame take a round of the failure count or the watchdog each. No cover point reaches an exit by the failure count or by the watchdog, and no assertion checks the stated bounds (a block's result within 32 cycles of its freeze, an RS frame's within 600 cycles, the exit at the first word 0 after the count). The aligner's assertions check only the counts and that a due watchdog leaves. |
 | Signal degrade at a mode switch or a flush | In the period of a switch between the modes `FRAME_CORR` reads about double or about zero, so with a small `SD_FRAMES` signal degrade can be raised or cleared by the switch alone. A flush sets the staircase part of `FRAME_CORR` to 0, which ends a run of degraded frame starts even under a steady BER. Neither is fixed. |
-| Seams of a new lock | `seam_realign_ber0` and `seam_realign_1.5e-3` fail on both builds. When the receiver confirms a new position while the old frames are still in multiframe lock, an old block that is not frozen at the flush keeps its protection and row flags, and at the seam the design delivers 32 words that the specification does not give and leaves out the first frame of the new lock. `seam_lanes_restarts_ber0` and `seam_lanes_restarts_1.5e-3` (long set) fail on both builds, because in four-lane mode every far-end restart delivers one frame more than the model. The specification does not say at which word a locked deskew unit compares each lane's MFAS copy, and the model compares them at word 191 (`dv/tb/known_issues.txt`). |
+| Seams of a new lock | `seam_lanes_restarts_ber0` and `seam_lanes_restarts_1.5e-3` (long set) fail on both builds. In four-lane mode the words that the deskew unit delivers around each far-end restart at the same position agree with the model, but about 45 client words, all flagged unprotected, differ by one bit, and `CORR_ONES` and `CORR_ZEROS` read 20 to 40 above the model. Whether the design or the model is wrong there is not traced. The stall patterns of these tests were placed for an earlier flush time, so their check that protected old words depart after each flush no longer holds either (`dv/tb/known_issues.txt`). The one-lane seam tests (`seam_restarts_*`, `seam_realign_*`) pass on both builds. The model starts the search after a fifth bad FAS at bit 0 of the next line word, about 1,000 bits before the bit that the specification gives, so an exact FAS image in those bits would hold the model's search for a frame where the design's would not. No test shows it. |
 | Model scope | The model does not describe the overrun schedule or the error inserter, whose timing and sequence the specification leaves to the design. The interrupt registers and the overrun cause are modeled (`dv/model/dsn_irq.h`), but the number of overruns is taken from the design's counter. For `DEC_ACTIVE` the model gives only a floor, the groups that any design must decode. |
 | Row flags after two flushes | After a flush the scheduler holds the row flags of the unprotected blocks recorded since, until every word from before the flush has left (`doc/design.rst`), but it still sends an orphan at once, that is the flags of a record that a new block takes over before they were sent. When a block of a second lock takes the tag of a block recorded after the first flush, its orphan (no protection) can land while a frozen, protected block from before the first flush still departs with that tag, and the last words of that block then leave flagged unprotected. This was found by working through the timing and no test shows it. Such a block has left within T_SCHED and one block time of the first flush, while in one-lane mode a lock, a loss of it and a second lock take at least about six frame times, so it needs a line below about half a valid word a cycle before the first flush and a full one after it. A deskew drop in four-lane mode takes the aligner out of frame at once and may need less. The mend is to hold every such orphan until its own block departs, which needs a departure time for each pending orphan instead of the single orphan register. |
