@@ -80,20 +80,20 @@ module dsn_formal_sim_tb;
   localparam int unsigned LINE_HISTORY = 8;
   localparam int unsigned LANE_FRAME = 5;
 
-  logic [3:0]                  lane_valid;
-  logic [3:0]                  lane_in_frame;
-  logic [3:0]                  lane_slip;
-  logic [3:0][1:0]             lane_logical;
-  logic [3:0][2:0]             lane_jump;
-  logic [3:0]                  lane_high;
-  logic [LINE_HISTORY-1:0]     line_valid;
-  logic [LINE_HISTORY-1:0][2:0] line_position;
-  logic [LINE_HISTORY-1:0][3:0] line_frame;
-  int unsigned                 lane_delay       [4];
-  int unsigned                 lane_out_left    [4];
-  int unsigned                 lane_bad_left    [4];
-  int unsigned                 deskew_words;
-  int unsigned                 deskew_drops;
+  logic        [             3:0]      lane_valid;
+  logic        [             3:0]      lane_in_frame;
+  logic        [             3:0]      lane_slip;
+  logic        [             3:0][1:0] lane_logical;
+  logic        [             3:0][2:0] lane_jump;
+  logic        [             3:0]      lane_high;
+  logic        [LINE_HISTORY-1:0]      line_valid;
+  logic        [LINE_HISTORY-1:0][2:0] line_position;
+  logic        [LINE_HISTORY-1:0][3:0] line_frame;
+  int unsigned                         lane_delay    [4];
+  int unsigned                         lane_out_left [4];
+  int unsigned                         lane_bad_left [4];
+  int unsigned                         deskew_words;
+  int unsigned                         deskew_drops;
 
   dsn_rx_lane_reassembly_props u_reassembly (
       .clk       (clk),
@@ -137,7 +137,7 @@ module dsn_formal_sim_tb;
       lane_slip[lane] = 1'b0;
       if ($urandom_range(3999) == 0) begin
         lane_delay[lane] = $urandom_range(2);
-        lane_slip[lane] = 1'b1;
+        lane_slip[lane]  = 1'b1;
       end
       if ($urandom_range(4999) == 0) begin
         lane_out_left[lane] = $urandom_range(20, 1);
@@ -150,8 +150,8 @@ module dsn_formal_sim_tb;
         lane_out_left[lane]--;
       end
       lane_valid[lane] = line_valid[lane_delay[lane]];
-      lane_jump[lane] = line_position[lane_delay[lane]];
-      lane_high[lane] = line_frame[lane_delay[lane]][0] ^ (lane_bad_left[lane] != 0);
+      lane_jump[lane]  = line_position[lane_delay[lane]];
+      lane_high[lane]  = line_frame[lane_delay[lane]][0] ^ (lane_bad_left[lane] != 0);
       if (lane_bad_left[lane] != 0) begin
         lane_bad_left[lane]--;
       end
