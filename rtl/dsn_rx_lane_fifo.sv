@@ -87,7 +87,7 @@ module dsn_rx_lane_fifo
   assign to_tail = push && !direct;
   // The tail moves into the head while the RAM path is empty, which keeps the order, and
   // goes to the RAM on a write slot once it holds three words, which keeps it short
-  assign move_ok   = back_empty && (tail_count != '0) && head_room;
+  assign move_ok = back_empty && (tail_count != '0) && head_room;
   assign row_store = write_slot && (32'(row_count) < ROWS)
       && ((32'(tail_count) >= 3) || ((32'(tail_count) >= 2) && !move_ok));
   assign tail_move = move_ok && !row_store;

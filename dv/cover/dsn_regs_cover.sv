@@ -1,9 +1,9 @@
 // Cover points of the register block: every interrupt cause
 module dsn_regs_cover (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [dsn_regs_pkg::IRQ_CAUSES-1:0]      cause,
-    input logic [dsn_regs_pkg::IRQ_CAUSES-1:0]      irq_clear
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [dsn_regs_pkg::IRQ_CAUSES-1:0] cause,
+    input logic [dsn_regs_pkg::IRQ_CAUSES-1:0] irq_clear
 );
 
   import dsn_regs_pkg::*;

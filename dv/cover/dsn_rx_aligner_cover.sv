@@ -1,20 +1,20 @@
 // Cover points of the aligner: frame and multiframe loss and recovery
 module dsn_rx_aligner_cover (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     oof_event_o,
-    input logic                                     lof_event_o,
-    input logic                                     confirm,
-    input logic                                     have_position,
-    input logic                                     same_position,
-    input logic                                     in_frame,
-    input logic                                     lof,
-    input logic                                     frame_start,
-    input logic                                     base_locked,
-    input logic [dsn_fec_pkg::FRAME_INDEX_W-1:0]    mfas,
-    input logic [dsn_fec_pkg::FRAME_INDEX_W-1:0]    index_next,
-    input logic                                     lost,
-    input logic                                     mode_event_o
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  oof_event_o,
+    input logic                                  lof_event_o,
+    input logic                                  confirm,
+    input logic                                  have_position,
+    input logic                                  same_position,
+    input logic                                  in_frame,
+    input logic                                  lof,
+    input logic                                  frame_start,
+    input logic                                  base_locked,
+    input logic [dsn_fec_pkg::FRAME_INDEX_W-1:0] mfas,
+    input logic [dsn_fec_pkg::FRAME_INDEX_W-1:0] index_next,
+    input logic                                  lost,
+    input logic                                  mode_event_o
 );
 
   c_oof :

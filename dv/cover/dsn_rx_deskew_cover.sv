@@ -1,17 +1,19 @@
 // Cover points of the deskew unit: lock, each cause of a drop, skew and relock
 module dsn_rx_deskew_cover (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         enable_i,
-    input logic                         word_valid_o,
-    input logic                         force_oof_o,
-    input dsn_fec_pkg::deskew_t         status_o
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 enable_i,
+    input logic                 word_valid_o,
+    input logic                 force_oof_o,
+    input dsn_fec_pkg::deskew_t status_o
 );
 
   localparam logic [dsn_fec_pkg::SKEW_W-1:0] SKEW_LIMIT = dsn_fec_pkg::SKEW_W'(64);
 
   c_lock :
-  cover property (@(posedge clk) disable iff (!rst_n) enable_i && status_o.locked && !$past(status_o.locked));
+  cover property (@(posedge clk) disable iff (!rst_n) enable_i && status_o.locked && !$past(
+      status_o.locked
+  ));
 
   // A drop on each cause
   c_lost_lane_oof :
@@ -55,8 +57,9 @@ module dsn_rx_deskew_cover (
   cover property (@(posedge clk) disable iff (!rst_n) lost_seen && word_valid_o);
 
   c_lane_lof :
-  cover property (@(posedge clk) disable iff (!rst_n) enable_i && status_o.locked && $past(|status_o.lane_lof) &&
-                  ~|status_o.lane_lof);
+  cover property (@(posedge clk) disable iff (!rst_n) enable_i && status_o.locked && $past(
+      |status_o.lane_lof
+  ) && ~|status_o.lane_lof);
 
 endmodule
 

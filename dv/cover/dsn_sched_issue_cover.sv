@@ -1,18 +1,18 @@
 // Cover points of the decode sequencer: skips, early stop, the group budget and overruns
 module dsn_sched_issue_cover (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [2:0]                           state_q,
-    input logic [2:0]                           order_q,
-    input logic [3:0]                           pass_q,
-    input logic [dsn_sched_pkg::GROUPS-1:0]     mask_q,
-    input logic [dsn_sched_pkg::GROUPS-1:0]     load_nonzero,
-    input logic                                 counted_q,
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [                             2:0] state_q,
+    input logic [                             2:0] order_q,
+    input logic [                             3:0] pass_q,
+    input logic [       dsn_sched_pkg::GROUPS-1:0] mask_q,
+    input logic [       dsn_sched_pkg::GROUPS-1:0] load_nonzero,
+    input logic                                    counted_q,
     input logic [$clog2(dsn_fec_pkg::G_MAX+1)-1:0] budget_q,
-    input logic                                 past_issue,
-    input logic                                 abort,
-    input logic                                 flush_i,
-    input logic                                 period_start_i
+    input logic                                    past_issue,
+    input logic                                    abort,
+    input logic                                    flush_i,
+    input logic                                    period_start_i
 );
 
   // Values of seq_state_e in the sequencer
@@ -22,9 +22,9 @@ module dsn_sched_issue_cover (
   localparam logic [2:0] SEQ_END = 3'd5;
 
   // Values of the cycle before
-  logic [2:0]                       state_past;
-  logic [2:0]                       order_past;
-  logic [3:0]                       pass_past;
+  logic [                      2:0] state_past;
+  logic [                      2:0] order_past;
+  logic [                      3:0] pass_past;
   logic [dsn_sched_pkg::GROUPS-1:0] nonzero_past;
 
   always_ff @(posedge clk) begin
@@ -48,12 +48,14 @@ module dsn_sched_issue_cover (
   cover property (@(posedge clk) disable iff (!rst_n) set_loaded && counted_q && mask_q != nonzero_past);
 
   c_early_stop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    state_q == SEQ_END && $past(state_q == SEQ_DRAIN && !abort && pass_q != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_END && $past(
+      state_q == SEQ_DRAIN && !abort && pass_q != '0
+  ));
 
   c_quiet_period :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    state_q == SEQ_END && $past(state_q == SEQ_DRAIN && !abort && pass_q == '0));
+  cover property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_END && $past(
+      state_q == SEQ_DRAIN && !abort && pass_q == '0
+  ));
 
   c_group_budget_reached :
   cover property (@(posedge clk) disable iff (!rst_n)

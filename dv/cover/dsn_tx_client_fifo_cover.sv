@@ -1,6 +1,6 @@
 // Cover points of the client FIFO: full, and empty again after holding words
 module dsn_tx_client_fifo_cover #(
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned DEPTH   = 256,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,

@@ -1,17 +1,17 @@
 // Cover points of the transmit mode shadows: where in the multiframe the mode register
 // changes, and the announce and apply steps that follow
 module dsn_tx_overhead_cover (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input dsn_fec_pkg::fec_mode_e                mode_i,
-    input logic [dsn_fec_pkg::FRAME_INDEX_W-1:0] mfas,
-    input logic                                  take_i,
-    input logic                                  mf_start,
-    input logic                                  first,
-    input dsn_fec_pkg::fec_mode_e                announced,
-    input dsn_fec_pkg::fec_mode_e                announced_now,
-    input dsn_fec_pkg::fec_mode_e                applied,
-    input dsn_fec_pkg::fec_mode_e                applied_now
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input dsn_fec_pkg::fec_mode_e                                  mode_i,
+    input logic                   [dsn_fec_pkg::FRAME_INDEX_W-1:0] mfas,
+    input logic                                                    take_i,
+    input logic                                                    mf_start,
+    input logic                                                    first,
+    input dsn_fec_pkg::fec_mode_e                                  announced,
+    input dsn_fec_pkg::fec_mode_e                                  announced_now,
+    input dsn_fec_pkg::fec_mode_e                                  applied,
+    input dsn_fec_pkg::fec_mode_e                                  applied_now
 );
 
   localparam int unsigned LAST_MFAS = dsn_fec_pkg::MF_FRAMES - 1;

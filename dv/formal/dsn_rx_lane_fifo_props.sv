@@ -86,7 +86,7 @@ module dsn_rx_lane_fifo_props (
   assign order_ok = !head.valid || (head.data == LANE_BITS'(pop_count)
       && head.position == POS_W'(pop_count));
   assign level_ok = 32'(level) == 32'(held);
-  assign head_ok  = head.valid == (level != '0);
+  assign head_ok = head.valid == (level != '0);
 
 `ifdef FORMAL
   // Immediate forms for the proof, which starts in reset. Pushes stop short of the
