@@ -142,7 +142,7 @@ runner fails on any other failure and on a listed test that passes.
 | Cover point not reached | Two cover points have no hit. The first (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. The second is `c_lost_slip` of the deskew unit, a drop of the lock on a slip while running. A lane aligner reports a slip only with the word that brings its lane back into frame (assertion `a_slip_at_confirm`), and the lane's loss of frame before it has already dropped a running reassembly, so the cause is never taken while running and a slipped lane shows as lane OOF or MFAS. The reassembly's other source of the cause, a read of words with different positions, is ruled out only up to the bound of its proof (14 steps). This is an argument, not a proof of the whole, and the `DESKEW_STATUS` slip bit therefore never reads 1. |
 | Formal proof of the decode core | The three invariants are proved link by link at the formal size, each link against border properties that its neighbour proves (`doc/design.rst`, Invariants and how they are proved, and `dv/formal/README.rst`). Proved unbounded: the arrival unit's row states and column loads (`sc_arrival.sums_formal`), the store on the proved property of its queues (`syndrome_store.target_free`, `store_queue.target_free`), the decoder with its border to the scheduler, the result stage (`sched_veto.flips`) and the crossing-update router with free flips at a buffer of 4 groups (`sched_route.settled_4`). Not proved unbounded: the router at the core's buffer of 32 groups (undecided after 1,800 s with k-induction and after 1,500 s with abc pdr, `make formal-slow`) and the order of words through the window banks (bounded to step 15 in `make formal` and step 19 in `make formal-slow`). No proof covers the flip mapper (`dsn_sched_addr`), the store's read path into the decoders, or the scheduler's own clears, column loads, slot clears and tag slots at the store border, and the arrival proof assumes valid words at least two cycles apart, where the full size takes one a cycle in the aligner's order. These are checked only in simulation, by the receive decode path test at the formal size (`test-rxpath`), which checks invariant 1 in every settled cycle, invariant 2 at every flip group and invariant 3 at every departure in both simulators. |
 | Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). The scheduler's full-size figure is of its RTL before the latest changes to its sequencer, row flags and period logic, which were synthesized and laid out only at the formal size. Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. A unit run times `rst_n` as a data input, so recovery counts in unit synthesis and layout. The whole top takes the reset nets as ideal and has not been assembled since that change, so recovery from the reset synchronizers into the units is not timed at the top (`doc/implementation.rst`). |
-| Layout | Every unit of `make pnr-units` is laid out alone with the reset timed and proved equal to its RTL, but the syndrome store and the scheduler only at the formal size, so whether they route and meet timing (recovery and removal included) at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size. The window memory needed a full macro halo and 25% utilization for its global routing to converge. `make pnr-units` has not been run over its whole list in one call: the figures come from single runs of `make pnr` and `make equiv`, and `make pnr-summary` over all fourteen units passes. The layouts are of commit e220c14, and the scheduler's wrapper of commit 323c509. No gate-level simulation of a routed netlist has been run. The removal margins (as little as +14 ps at the fast corner, in the transmit framer) rest on the minimum input budget of `rst_n`, because a unit run does not model the top-level wire from each reset synchronizer. Alone at the formal size the store's wrapper misses in synthesis by 54 ps on `arriving_slot_i` (its layout meets with +350 ps), and the window memory's synthesis misses by 203 ps on `arrival_ahead_i` into its used count (its layout meets with +225 ps). |
+| Layout | Every unit of `make pnr-units` is laid out alone with the reset timed and proved equal to its RTL, but the syndrome store and the scheduler only at the formal size, so whether they route and meet timing (recovery and removal included) at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size. The window memory needed a full macro halo and 25% utilization for its global routing to converge. `make pnr-units` has not been run over its whole list in one call: the figures come from single runs of `make pnr` and `make equiv`, and `make pnr-summary` over all fourteen units passes. The layouts are of commit e220c14, and the scheduler's wrapper of commit 323c509. Since 323c509, `rtl/` and `syn/` have changed only in whitespace (`git diff -w` shows nothing). No gate-level simulation of a routed netlist has been run. The removal margins (as little as +14 ps at the fast corner, in the transmit framer) rest on the minimum input budget of `rst_n`, because a unit run does not model the top-level wire from each reset synchronizer. Alone at the formal size the store's wrapper misses in synthesis by 54 ps on `arriving_slot_i` (its layout meets with +350 ps), and the window memory's synthesis misses by 203 ps on `arrival_ahead_i` into its used count (its layout meets with +225 ps). |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On all eight cores of an idle machine `.ci/run` takes 27 minutes. It was not run on two cores on this tree. Its 12,483 s of processor time need at least 104 minutes on two cores, against the two-hour limit (109 minutes were measured on two cores for commit 45b1652 at 12,907 s). The link proofs raised the proofs' processor time to 1,857 s, and the four-lane tests add about 400 s. The lite build's CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
 | Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. The RTL of the glue (which now counts the flips for the monitor), the register file, the receive aligner, the scheduler, the receive RS stage and the deframer has changed since that commit, so these runs do not show this tree's netlist (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
