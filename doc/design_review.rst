@@ -195,19 +195,20 @@ are those of ``make test`` unless another target is named.
      - ``VETO_PASSES`` acts as at most 2 and at most ``PASSES`` - 1 (the
        ``DEC_CFG`` row of the specification), so pass 3, which the G_MAX
        count always reaches for sets *d* = 2 and 0, is free of the veto.
-     - ``veto_passes_cap`` (``DEC_CFG`` 0x44), which fails on this tree
-       because the model still vetoes three passes there, where the
-       specification and the design veto two (a known issue)
+     - ``veto_passes_cap`` (``DEC_CFG`` 0x44) and ``veto_cap_stall``
+       (``DEC_CFG`` 0x34 under stall patterns)
    * - 23
      - The tightest period, with set *k* complete at *s* + C_WAIT after a
        lock and the G_MAX count run out, ends issue with no cycle of margin to
        T_ISSUE.
      - medium
-     - Not adopted as a change. The period still ends its issue by
-       T_ISSUE, with no cycle to spare.
-     - None yet. ``overrun_c_wait`` holds set *k* to *s* + C_WAIT in steady
-       state, and ``overrun_lock_4.5e-3`` (``make test-top-long``) checks the
-       periods after a lock for overruns, but no test combines the two.
+     - Not adopted as a change. In the core cases below the last decode of
+       such a period is issued at *s* + 409 at the latest, against T_ISSUE of
+       432 cycles.
+     - Core bench cases "newest block at s + C_WAIT after a lock" and "newest
+       block at s + C_WAIT + 1 after a lock" at ``DEC_CFG`` 0x24, 0x14 and 0x34
+       (``make test-core``), each with periods that count G_MAX groups and no
+       overrun
    * - 24
      - The ``DEC_CFG`` text did not say when a write takes effect relative to
        the period start.
@@ -224,10 +225,9 @@ are those of ``make test`` unless another target is named.
      - A watchdog leaves a position after 1,024 frames with nothing decoded.
        Every decoded block and every fully decoded RS frame restarts it
        (Alignment in the specification).
-     - None yet for an MFAS byte that does not count. ``fas_image_payload``
-       has an image whose MFAS counts, which leaves by the failure count, and
-       it fails on this tree with client words that differ from the model (a
-       known issue)
+     - ``fas_image_constant_mfas`` in ``make test-top-long``.
+       ``fas_image_payload`` has an image whose MFAS counts, which leaves by
+       the failure count
    * - 26
      - In four-lane mode an image of a mark in one lane can keep the deskew
        unit from locking (lane map or MFAS cause). Nothing then reaches the
@@ -242,7 +242,7 @@ are those of ``make test`` unless another target is named.
      - high
      - A decoded block whose predecessor was not decoded gives no result,
        and every decoded block restarts the watchdog.
-     - None yet
+     - ``leave_held_line``
    * - 28
      - The specification did not say what the lite build does with frames
        received in RS mode.
