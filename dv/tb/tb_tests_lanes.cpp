@@ -816,8 +816,8 @@ const std::vector<TestCase>& lane_test_cases() {
       {"lanes_one_lane_spare_valids", test_lanes_one_lane_spare_valids, Set::kCi},
       {"lanes_mode_register", test_lanes_mode_register, Set::kCi},
       {"lanes_post_fec_4.5e-3", test_lanes_post_fec, Set::kLong},
-      {"lanes_lane0_latest", test_lanes_lane0_latest, Set::kCi},
-      {"lanes_image_leave", test_lanes_image_leave, Set::kCi},
+      {"lanes_lane0_latest", test_lanes_lane0_latest, Set::kCiFull},
+      {"lanes_image_leave", test_lanes_image_leave, Set::kCiFull},
   };
   return cases;
 }
