@@ -144,7 +144,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). The scheduler's full-size figure is of its RTL before the latest changes to its sequencer, row flags and period logic, which were synthesized and laid out only at the formal size. Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. A unit run times `rst_n` as a data input, so recovery counts in unit synthesis and layout. The whole top takes the reset nets as ideal and has not been assembled since that change, so recovery from the reset synchronizers into the units is not timed at the top (`doc/implementation.rst`). |
 | Layout | Every unit of `make pnr-units` is laid out alone with the reset timed and proved equal to its RTL, but the syndrome store and the scheduler only at the formal size, so whether they route and meet timing (recovery and removal included) at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size. The window memory needed a full macro halo and 25% utilization for its global routing to converge. `make pnr-units` has not been run over its whole list in one call: the figures come from single runs of `make pnr` and `make equiv`, and `make pnr-summary` over all fourteen units passes. The layouts are of commit e220c14, and the scheduler's wrapper of commit 323c509. Since 323c509, `rtl/` and `syn/` have changed only in whitespace (`git diff -w` shows nothing). No gate-level simulation of a routed netlist has been run. The removal margins (as little as +14 ps at the fast corner, in the transmit framer) rest on the minimum input budget of `rst_n`, because a unit run does not model the top-level wire from each reset synchronizer. Alone at the formal size the store's wrapper misses in synthesis by 54 ps on `arriving_slot_i` (its layout meets with +350 ps), and the window memory's synthesis misses by 203 ps on `arrival_ahead_i` into its used count (its layout meets with +225 ps). |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | On all eight cores of an idle machine `.ci/run` takes 27 minutes. It was not run on two cores on this tree. Its 12,483 s of processor time need at least 104 minutes on two cores, against the two-hour limit (109 minutes were measured on two cores for commit 45b1652 at 12,907 s). The link proofs raised the proofs' processor time to 1,857 s, and the four-lane tests add about 400 s. The top-level tests added in this tree run in CI on the full build only and in the long set of the lite build, because the build options do not change what they check. The older lite CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
+| CI time | On all eight cores of an idle machine `.ci/run` takes 27 minutes. It was not run on two cores on this tree. Its 12,483 s of processor time need at least 104 minutes on two cores, against the two-hour limit (109 minutes were measured on two cores for commit 45b1652 at 12,907 s). The link proofs raised the proofs' processor time to 1,857 s, and the four-lane tests add about 400 s. The top-level tests added since release 1.0 whose checks the build options do not change run in CI on one build only, most of them on the full build, and in the long set of the other. The older lite CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
 | Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. The RTL of the glue (which now counts the flips for the monitor), the register file, the receive aligner, the scheduler, the receive RS stage and the deframer has changed since that commit, so these runs do not show this tree's netlist (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
