@@ -856,6 +856,9 @@ up. A block is therefore protected only once the chain behind it has settled.
 * A decoded block is not protected, whatever the block before it, if the line
   was stopped at any time between the arrival of its first word and the
   taking of its row flags.
+* A decoded block *B*\ :sub:`j` is not protected, whatever the block before
+  it, unless set *j* has been live in four periods, at *d* = 0, 1, 2 and 3,
+  when its row flags are taken.
 
 The line is stopped from the T_STOP-th cycle in a row in which no
 frame-aligned word arrives until the next frame-aligned word arrives. A stop
@@ -866,7 +869,22 @@ miscorrected row with zero state that a later period would have corrected
 through its column set, so its row flags cannot be trusted. A stop that
 begins after a block's row flags are taken does not touch that block.
 
-A chain start protects its first block at once. After a lock,
+A block misses one of its four periods when it completes after *s* + C_WAIT
+of the period in which it is at *d* = 0, because set *j* is not live in that
+period, or when it is frozen at the start of the period in which it is at
+*d* = 3. The second case comes from periods that run long. The four periods
+from the arrival of *B*\ :sub:`j` to the start of its fourth may last at most
+*L* - T_SCHED cycles together (2,045 at the default *L*), or its first word
+departs before *s* + T_SCHED of the fourth. At one word a cycle every block
+keeps its four periods at the default *L*, but a line whose idle cycles add
+up to more than a few cycles over four periods makes the blocks that arrive
+then lose their last period. Such a block is last decoded in a period where
+its row set runs before its column set, and like a block cut short by a
+stop it can leave a miscorrected row with zero state. At two valid words in
+three, *L* = 3,561 keeps four periods.
+
+A chain start protects its first block at once, if it keeps its four
+periods. After a lock,
 and after a flush or a line stop, protection starts with the block after the
 first decoded block that freezes clean. For example, after a lock at a
 pre-FEC BER of 10⁻⁴ the partial block and the first whole block *W* are not
@@ -909,9 +927,9 @@ of its flips:
   is one of the first V passes of the period. V is ``DEC_CFG.VETO_PASSES``,
   taken at the period start, but at most 2 and at most P - 1. A period that
   runs P - 1 passes takes V as at most P - 2. So the last pass of a period is
-  never vetoed this way, nor is pass 3, which the G_MAX count always reaches
-  for sets *d* = 2 and 0 (two passes count at most 256 groups), and either
-  can undo a miscorrection of set *k* in pass 1.
+  never vetoed this way, nor is pass 3, which the G_MAX count always lets
+  run in full (two passes count at most 256 groups), and either can undo a
+  miscorrection of set *k* in pass 1.
 
 The pass-start states used by the second rule are taken after every flip of
 the previous pass has been applied. Crossings into set *k* + 1, into a set
@@ -957,16 +975,17 @@ overrun may occur while ``DEC_CFG.PASSES`` is 4 or less.
      - Cycles in a row without a frame-aligned word after which the line is
        stopped
    * - G_MAX
-     - 320
-     - Counted groups per period
+     - 384
+     - Counted groups per period, three passes over four sets
    * - Default *L*
      - 2,541 cycles
      - At one word a cycle, four decode periods for every block
 
 At one word a cycle a period lasts 504, 508 or 509 cycles and the default *L*
 gives each block four periods through its row set. At a gapped line rate
-the same *L* leaves fewer periods, and the latency stays at *L* + D_RX. At
-two valid words in three, *L* = 3,561 restores four periods.
+the same *L* leaves fewer periods, so the blocks are not protected, and the
+latency stays at *L* + D_RX. At two valid words in three, *L* = 3,561
+restores four periods.
 
 **Row flags.** When *B*\ :sub:`j` freezes, row *r* is flagged uncorrectable
 if component *r* of set *j* has nonzero state. No decode changes set *j*
@@ -1073,6 +1092,11 @@ block, so it leaves unflagged. The cases below show the rule at the default
   flush. A stop short enough for the block in mid-arrival to complete in
   time leaves that block decoded; the blocks before it are still not
   protected, and protection returns once a block freezes clean.
+* Short decoding. A block that completes after *s* + C_WAIT, or that is
+  frozen before its fourth period because idle cycles on the line made its
+  periods longer, is not protected (see `The staircase window`_). Its words
+  depart flagged and without row flags, and protection returns with the
+  first block after a settled one that keeps its four periods.
 * RS mode. A frame row that was decoded before a flush keeps its corrections
   and flags.
 
@@ -1642,9 +1666,9 @@ margins in cycles at both sizes.
      - 64
      - 8
    * - G_MAX
-     - 10 × groups of a set
-     - 320
-     - 40
+     - 12 × groups of a set
+     - 384
+     - 48
    * - F_LEAD
      - 6
      - 6
