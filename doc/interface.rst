@@ -895,9 +895,13 @@ protected block. At the operating point the decoding needs many more blocks
 to catch up, and the words of all of them are flagged.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
-period start). When set *k* is live but *B*\ :sub:`k` completes after *s* +
-C_LATE and P is 3 or more, the period runs P - 1 passes instead. Each pass
-decodes the live sets in the order *d* = 2, 0, 3, 1.
+period start). When *B*\ :sub:`k` completes after *s* + C_LATE, or is not
+complete by *s* + C_WAIT, and P is 3 or more, the period runs P - 1 passes
+instead. This holds whether set *k* turns out live or not, but only for a
+*B*\ :sub:`k` that at *s* could still be decoded: every word of it so far
+arrived in multiframe lock while the receive mode was staircase, and the
+block before it is whole or is the known-zero block of a chain start. Each
+pass decodes the live sets in the order *d* = 2, 0, 3, 1.
 A set is decoded as one step: every component is decoded from the state it
 has at the start of the step, and all accepted flips are applied at the end
 of it. Within a set the components are taken in groups of 16 (component *c*
@@ -957,7 +961,7 @@ overrun may occur while ``DEC_CFG.PASSES`` is 4 or less.
      - 496 cycles
      - Every flip of a period has landed by then
    * - T_ISSUE
-     - 432 cycles
+     - 456 cycles
      - Last cycle of a period in which a decode may be issued
    * - C_WAIT
      - 96 cycles
@@ -1654,9 +1658,9 @@ margins in cycles at both sizes.
      - 496
      - 120
    * - T_ISSUE
-     - T_SCHED - 64
-     - 432
-     - 56
+     - T_SCHED - 40
+     - 456
+     - 80
    * - C_WAIT
      - 3 × groups of a set
      - 96

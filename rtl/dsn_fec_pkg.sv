@@ -179,7 +179,7 @@ package dsn_fec_pkg;
   endfunction
 
   function automatic int unsigned t_issue(dsn_cfg_t cfg);
-    return t_sched(cfg) - 64;
+    return t_sched(cfg) - 40;
   endfunction
 
   function automatic int unsigned c_wait(dsn_cfg_t cfg);
@@ -191,7 +191,7 @@ package dsn_fec_pkg;
   endfunction
 
   function automatic int unsigned g_max(dsn_cfg_t cfg);
-    return 10 * groups_per_set(cfg);
+    return 12 * groups_per_set(cfg);
   endfunction
 
   function automatic int unsigned f_lead(dsn_cfg_t cfg);

@@ -1,9 +1,9 @@
 // Decode sequencer of one period: P passes over the live sets in the order d = 2, 0, 3, 1,
-// one pass fewer when set k completes after C_LATE, one group of 16 components a cycle. A
-// set is issued only when no update into it is still on its way (its token count and queue
-// flags are zero for SETTLE cycles), and each pass starts with a full drain and the capture
-// of every component's nonzero flag. Groups with no nonzero component are skipped, the G_MAX
-// budget ends the sequence, and issue stops at s + T_ISSUE.
+// one pass fewer when set k completes after C_LATE or not at all, one group of 16
+// components a cycle. A set is issued only when no update into it is still on its way (its
+// token count and queue flags are zero for SETTLE cycles), and each pass starts with a full
+// drain and the capture of every component's nonzero flag. Groups with no nonzero component
+// are skipped, the G_MAX budget ends the sequence, and issue stops at s + T_ISSUE.
 module dsn_sched_issue #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned OUTSTANDING = 8,
@@ -482,6 +482,7 @@ module dsn_sched_issue #(
               end else if (newest_late || (rec_complete_i[tag_q[1]]
                   && !(newest_complete_in_time && rec_protected_i[tag_q[1]]))) begin
                 newest_decided_q <= 1'b1;
+                newest_slow_q    <= (newest_late || newest_after_late) && passes_q >= 4'd3;
               end
             end else if (!set_live) begin
               order_q <= order_q + ORDER_W'(32'd1);
