@@ -12,7 +12,9 @@ module dsn_sched_issue_cover (
     input logic                                    past_issue,
     input logic                                    abort,
     input logic                                    flush_i,
-    input logic                                    period_start_i
+    input logic                                    period_start_i,
+    input logic                                    newest_slow_q,
+    input logic                                    newest_live_q
 );
 
   // Values of seq_state_e in the sequencer
@@ -65,6 +67,10 @@ module dsn_sched_issue_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
     state_q == SEQ_ISSUE && !abort && mask_q != '0 && (counted_q || 32'(budget_q) != dsn_fec_pkg::G_MAX)
     && past_issue);
+
+  // one pass fewer with set k left out
+  c_short_not_live :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(newest_slow_q) && !newest_live_q);
 
   c_overrun_period_start :
   cover property (@(posedge clk) disable iff (!rst_n)
