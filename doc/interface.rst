@@ -869,24 +869,27 @@ miscorrected row with zero state that a later period would have corrected
 through its column set, so its row flags cannot be trusted. A stop that
 begins after a block's row flags are taken does not touch that block.
 
-A block misses one of its four periods when it completes after *s* + C_WAIT
-of the period in which it is at *d* = 0, because set *j* is not live in that
-period, or when it is frozen at the start of the period in which it is at
-*d* = 3. The second case comes from periods that run long. The four periods
-from the arrival of *B*\ :sub:`j` to the start of its fourth may last at most
-*L* - T_SCHED cycles together (2,045 at the default *L*), or its first word
-departs before *s* + T_SCHED of the fourth. At one word a cycle every block
-keeps its four periods at the default *L*, but a line whose idle cycles add
-up to more than a few cycles over four periods makes the blocks that arrive
-then lose their last period. Such a block is last decoded in a period where
-its row set runs before its column set, and like a block cut short by a
-stop it can leave a miscorrected row with zero state. At two valid words in
-three, *L* = 3,561 keeps four periods.
+A block misses one of its four periods in two ways. It can complete after
+*s* + C_WAIT of the period in which it is at *d* = 0, so that set *j* is not
+live in that period. Or it can be frozen at the start of the period in which
+it is at *d* = 3, because the periods ran long. The span from the arrival of
+*B*\ :sub:`j` (the start of the period in which it arrives) to the start of
+the period in which it is at *d* = 3 covers four periods, and it may last at
+most *L* - T_SCHED cycles (2,045 at the default *L*), or the first word of
+*B*\ :sub:`j` departs before *s* + T_SCHED of that period. At one word a
+cycle the span is 2,028 to 2,033 cycles, so every block keeps its four
+periods when *L* is at least 2,529, and the default *L* leaves a margin of
+12 to 17 idle cycles. A line that leaves more idle cycles than that within
+one span takes the fourth period from the blocks whose span holds them,
+which are up to four blocks: the one in mid-arrival and those that arrived
+before it. A block that loses its fourth period is last decoded in a
+period where its row set runs before its column set, and like a block cut
+short by a stop it can leave a miscorrected row with zero state.
 
 A chain start protects its first block at once, if it keeps its four
-periods. After a lock,
-and after a flush or a line stop, protection starts with the block after the
-first decoded block that freezes clean. For example, after a lock at a
+periods. After a lock, and after a flush or a line stop, protection starts
+with the block after the first decoded block that freezes clean, if that
+block keeps its four periods. For example, after a lock at a
 pre-FEC BER of 10⁻⁴ the partial block and the first whole block *W* are not
 decoded. *W* + 1 is decoded, but its rows whose column half holds an error of
 *W* keep a nonzero state, so it does not settle. *W* + 2 has its column half
@@ -895,13 +898,12 @@ protected block. At the operating point the decoding needs many more blocks
 to catch up, and the words of all of them are flagged.
 
 **Sequence.** The period runs P passes (``DEC_CFG.PASSES``, taken at the
-period start). When *B*\ :sub:`k` completes after *s* + C_LATE, or is not
-complete by *s* + C_WAIT, and P is 3 or more, the period runs P - 1 passes
-instead. This holds whether set *k* turns out live or not, but only for a
-*B*\ :sub:`k` that at *s* could still be decoded: every word of it so far
-arrived in multiframe lock while the receive mode was staircase, and the
-block before it is whole or is the known-zero block of a chain start. Each
-pass decodes the live sets in the order *d* = 2, 0, 3, 1.
+period start). When P is 3 or more, the period runs P - 1 passes instead if
+fewer than four sets are live in it, or if set *k* is live but *B*\ :sub:`k`
+completes after *s* + C_LATE. Whether set *k* is live is known by *s* +
+C_WAIT at the latest, so a *B*\ :sub:`k` that is not complete by then also
+shortens the period. Each pass decodes the live sets in the order *d* = 2, 0,
+3, 1.
 A set is decoded as one step: every component is decoded from the state it
 has at the start of the step, and all accepted flips are applied at the end
 of it. Within a set the components are taken in groups of 16 (component *c*
@@ -945,7 +947,7 @@ in `Crossing`_ (also when they are not live, including set *k* + 1), and
 inverts the data bits. Flips to the same bit from different decodes add
 modulo 2.
 
-**Overrun.** The design must stop issuing decodes at *s* + T_ISSUE. If the
+**Overrun.** The design issues no decode after *s* + T_ISSUE. If the
 sequence is not finished by then, the rest of it is abandoned, the overrun is
 counted and ``IRQ_STATUS.OVERRUN`` is raised. This is the only case in which
 the design may differ from this description, and at the operating point no
@@ -987,9 +989,11 @@ overrun may occur while ``DEC_CFG.PASSES`` is 4 or less.
 
 At one word a cycle a period lasts 504, 508 or 509 cycles and the default *L*
 gives each block four periods through its row set. At a gapped line rate
-the same *L* leaves fewer periods, so the blocks are not protected, and the
-latency stays at *L* + D_RX. At two valid words in three, *L* = 3,561
-restores four periods.
+the same *L* leaves fewer periods, so the blocks that lose one are not
+protected, and the latency stays at *L* + D_RX. At two valid words in three,
+spread evenly, *L* = 3,561 restores four periods. A burst pattern of the
+same rate can still make a newest block complete after *s* + C_WAIT, and
+that block is not protected whatever *L* is.
 
 **Row flags.** When *B*\ :sub:`j` freezes, row *r* is flagged uncorrectable
 if component *r* of set *j* has nonzero state. No decode changes set *j*
@@ -999,7 +1003,8 @@ start at which it freezes. Column sets never flag data. A block that is not
 protected has no row flags. The flagged rows of a block are counted in
 ``UNCORR_ROWS`` once, when it freezes or when its first word departs,
 whichever comes first, with the protection that the block has by the chain
-rule and by the line stops seen up to then. A block that freezes at a period
+rule, by its four periods and by the line stops seen up to then. A block
+that has lost a period by then is not protected and adds nothing. A block that freezes at a period
 start and loses its protection to a line stop before its row flags are taken
 keeps its rows in the count, although its words depart without row flags.
 When the first word of a block leaves early, the row flags are still taken
@@ -1095,12 +1100,14 @@ block, so it leaves unflagged. The cases below show the rule at the default
   the stop. The block after it is decoded, and protection returns as after a
   flush. A stop short enough for the block in mid-arrival to complete in
   time leaves that block decoded; the blocks before it are still not
-  protected, and protection returns once a block freezes clean.
-* Short decoding. A block that completes after *s* + C_WAIT, or that is
-  frozen before its fourth period because idle cycles on the line made its
-  periods longer, is not protected (see `The staircase window`_). Its words
-  depart flagged and without row flags, and protection returns with the
-  first block after a settled one that keeps its four periods.
+  protected, and protection returns once a block freezes clean and the
+  block after it keeps its four periods.
+* Short decoding. A block that completes after *s* + C_WAIT of the period
+  in which it is at *d* = 0, or that is frozen at the start of its fourth
+  period because idle cycles made its periods longer or *L* is below 2,529,
+  is not protected (see `The staircase window`_). Its words depart flagged
+  and without row flags. Protection returns with the first block that keeps
+  its four periods and follows a settled block.
 * RS mode. A frame row that was decoded before a flush keeps its corrections
   and flags.
 
