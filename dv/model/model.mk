@@ -16,7 +16,10 @@ MODEL_TOOLS    := $(MODEL_BUILD)/model_selftest $(MODEL_BUILD)/model_cli $(MODEL
 # Runs that the operating-point target sweeps
 MODEL_BER_ARGS ?= --ber 4.5e-3 --bits 100000000 --seeds ber-a,ber-b,ber-c --passes 3,4 --veto 0,1,2,3
 
-.PHONY: model-lib test-model model-ber
+# Streams of the stream check, each of 5e7 payload bits after 60 delivered frames
+MODEL_BER_STREAMS ?= 48
+
+.PHONY: model-lib test-model model-ber model-ber-streams
 
 model-lib: $(MODEL_LIB)
 
@@ -46,3 +49,9 @@ test-model: $(MODEL_BUILD)/model_selftest $(MODEL_BUILD)/model_cli
 
 model-ber: $(MODEL_BUILD)/model_ber
 	$(MODEL_BUILD)/model_ber $(MODEL_BER_ARGS)
+
+# Register defaults (P = 4, VETO_PASSES = 2) over named streams s1 to sN. Any payload
+# bit error after the warm-up fails the target. G_MAX=N overrides the model's value.
+model-ber-streams: $(MODEL_BUILD)/model_ber
+	$(MODEL_BUILD)/model_ber --ber 4.5e-3 --bits 50000000 --warmup 60 --streams $(MODEL_BER_STREAMS) \
+	  --passes 4 --veto 2 --target 4,2 $(if $(G_MAX),--gmax $(G_MAX))

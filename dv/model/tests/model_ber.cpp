@@ -20,7 +20,7 @@ struct Options {
   std::vector<std::string> seeds = {"ber-a", "ber-b", "ber-c"};
   std::vector<int> passes = {3, 4};
   std::vector<int> veto = {0, 1, 2, 3};  // -1 stands for P, which acts as P - 1
-  int g_max = 320;
+  int g_max = RxConfig().g_max;
   int warmup = 40;  // delivered frames left out of the figures
   std::string order = "2031";
   bool first_block_flips = false;
@@ -244,8 +244,17 @@ int main(int argc, char** argv) {
     } else if (a == "--veto") {
       o.veto.clear();
       for (auto& s : list(next())) o.veto.push_back(s == "P" ? -1 : std::atoi(s.c_str()));
-    } else if (a == "--gmax") {
+    } else if (a == "--gmax" || a == "--g-max") {
       o.g_max = std::atoi(next().c_str());
+    } else if (a == "--streams") {
+      // Named seeds s1 to sN, the same streams for every G_MAX
+      const int count = std::atoi(next().c_str());
+      if (count < 1) {
+        std::fprintf(stderr, "--streams takes a count of at least 1\n");
+        return 2;
+      }
+      o.seeds.clear();
+      for (int n = 1; n <= count; ++n) o.seeds.push_back("s" + std::to_string(n));
     } else if (a == "--order") {
       o.order = next();
       if (o.order.size() != 4) {
@@ -270,24 +279,26 @@ int main(int argc, char** argv) {
     }
   }
 
-  std::printf("pre-FEC BER %.3g, at least %llu payload bits a run, pass order d = %c, %c, %c, %c\n", o.ber,
-              static_cast<unsigned long long>(o.min_bits), o.order[0], o.order[1], o.order[2], o.order[3]);
-  std::printf("%-6s %-2s %-5s %12s %10s %8s %8s %8s %8s %8s %7s %8s %6s\n", "seed", "P", "veto", "payload",
-              "line BER", "errors", "flagWord", "flagRow", "wrongRow", "unflag", "budget", "warmErr", "s");
+  std::printf("pre-FEC BER %.3g, at least %llu payload bits a run, G_MAX %d, pass order d = %c, %c, %c, %c\n", o.ber,
+              static_cast<unsigned long long>(o.min_bits), o.g_max, o.order[0], o.order[1], o.order[2], o.order[3]);
+  std::printf("%-6s %-2s %-5s %12s %10s %8s %9s %8s %8s %8s %8s %7s %8s %6s\n", "seed", "P", "veto", "payload",
+              "line BER", "errors", "wrongWord", "flagWord", "flagRow", "wrongRow", "unflag", "budget", "warmErr", "s");
   std::printf("(errors, wrong rows and unflagged rows count payload bits after the first %d delivered frames)\n", o.warmup);
   int passed = 0, failed = 0;
   for (int p : o.passes) {
     std::set<int> vetoes;
     for (int v : o.veto) vetoes.insert(v < 0 ? p : v);
     for (int v : vetoes) {
-      uint64_t total_errors = 0, total_unflagged = 0;
+      RunResult total;
+      std::string wrong_seeds;
       for (const std::string& seed : o.seeds) {
         const RunResult r = run(o, seed, p, v);
         const bool enough = !r.lost && r.payload_bits >= o.min_bits;
-        std::printf("%-6s %-2d %-5d %12llu %10.3e %8llu %8llu %8llu %8llu %8llu %7llu %8llu %6.1f%s\n", seed.c_str(), p,
-                    v, static_cast<unsigned long long>(r.payload_bits),
+        std::printf("%-6s %-2d %-5d %12llu %10.3e %8llu %9llu %8llu %8llu %8llu %8llu %7llu %8llu %6.1f%s\n",
+                    seed.c_str(), p, v, static_cast<unsigned long long>(r.payload_bits),
                     static_cast<double>(r.channel_errors) / static_cast<double>(r.line_bits),
-                    static_cast<unsigned long long>(r.bit_errors), static_cast<unsigned long long>(r.flagged_words),
+                    static_cast<unsigned long long>(r.bit_errors), static_cast<unsigned long long>(r.wrong_words),
+                    static_cast<unsigned long long>(r.flagged_words),
                     static_cast<unsigned long long>(r.flagged_rows), static_cast<unsigned long long>(r.wrong_rows),
                     static_cast<unsigned long long>(r.unflagged_wrong_rows),
                     static_cast<unsigned long long>(r.budget_hits), static_cast<unsigned long long>(r.warmup_errors),
@@ -309,12 +320,24 @@ int main(int argc, char** argv) {
           else
             ++failed;
         }
-        total_errors += r.bit_errors;
-        total_unflagged += r.unflagged_wrong_rows;
+        total.payload_bits += r.payload_bits;
+        total.bit_errors += r.bit_errors;
+        total.wrong_words += r.wrong_words;
+        total.wrong_rows += r.wrong_rows;
+        total.unflagged_wrong_rows += r.unflagged_wrong_rows;
+        total.unprotected_words += r.unprotected_words;
+        if (r.bit_errors) wrong_seeds += " " + seed;
       }
-      std::printf("P=%d veto=%d: %llu payload bit errors, %llu unflagged wrong rows over %zu seeds\n", p, v,
-                  static_cast<unsigned long long>(total_errors), static_cast<unsigned long long>(total_unflagged),
-                  o.seeds.size());
+      std::printf("P=%d veto=%d G_MAX=%d: %llu payload bit errors, %llu unflagged wrong rows over %zu seeds\n", p, v,
+                  o.g_max, static_cast<unsigned long long>(total.bit_errors),
+                  static_cast<unsigned long long>(total.unflagged_wrong_rows), o.seeds.size());
+      std::printf("  %llu payload bits, %llu wrong words, %llu flagged and %llu unflagged wrong rows, %llu unprotected "
+                  "words after the warm-up, seeds with errors:%s\n",
+                  static_cast<unsigned long long>(total.payload_bits), static_cast<unsigned long long>(total.wrong_words),
+                  static_cast<unsigned long long>(total.wrong_rows - total.unflagged_wrong_rows),
+                  static_cast<unsigned long long>(total.unflagged_wrong_rows),
+                  static_cast<unsigned long long>(total.unprotected_words),
+                  wrong_seeds.empty() ? " none" : wrong_seeds.c_str());
     }
   }
   std::printf("%d passed, %d failed\n", passed, failed);
