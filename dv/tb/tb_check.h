@@ -192,6 +192,8 @@ class LinePath {
   LinePath(uint64_t seed);
   void set_pattern(const Pattern& p) { pattern_ = p; }
   void set_ber(double ber) { ber_ = ber; }
+  // Before traffic: a channel seed of its own, to replay the line errors of a model run
+  void set_channel_seed(uint64_t seed) { channel_ = dsn::Channel(seed); }
   // Receive stream starts with `bits` random bits, so the frame sits at that offset
   void set_offset(int bits);
   // Called on every receive line word before it goes out, with its stream number. With
@@ -338,6 +340,7 @@ class ClientRule {
   // Words from this receive line word on are the tail of a run: the line stops after
   // them, so their blocks get fewer decode periods and their errors are counted apart
   void set_tail_from(uint64_t line_word) { tail_from_ = line_word; }
+  bool in_tail(const PayloadPlace& place) const;
   uint64_t tail_bit_errors() const { return tail_bit_errors_; }
   void seen(const ClientOut& out);
   // Every client word with the place it was sent from, also when its data is wrong
@@ -386,7 +389,6 @@ class ClientRule {
   std::unordered_set<uint64_t> error_rows_;
   std::vector<std::vector<uint64_t>> flagged_rows_;
   void track_rows(const ClientOut& out, const PayloadPlace& place);
-  bool in_tail(const PayloadPlace& place) const;
   uint64_t max_latency_ = 0;
   uint64_t min_latency_ = UINT64_MAX;
   int reports_ = 0;

@@ -367,6 +367,68 @@ void test_long_operating_point(Result& r, const RunOptions& o) {
           static_cast<double>(result.payload_bits));
 }
 
+// A stream of make model-ber-streams through the design. The channel takes the stream's
+// named seed from the first transmit word on, so the line errors are those of the model
+// run, and the run has its length: 5e7 payload bits after 60 delivered frames, 24 frames
+// of margin and 12 more before the line stops.
+void operating_point_stream(Result& r, const RunOptions& o, const std::string& stream) {
+  constexpr double kBer = 4.5e-3;
+  constexpr uint64_t kWarmup = 60;
+  constexpr uint64_t kBits = 50000000;
+  const uint64_t frames = (kBits + 237 * 512) / (dsn::kPayloadWords * dsn::kWordBits) + kWarmup + 24 + 12;
+  Bench b(r, o, (frames + 60) * kFrame * 4);
+  b.tx_ready = Pattern::never();
+  b.power_on();
+  b.set_rx_force(2);
+  b.read_build();
+  b.client.set_pattern(Pattern::always());
+  b.tx_ready = Pattern::always();
+  b.line.set_channel_seed(dsn::named_seed(stream + "/channel"));
+  b.line.set_ber(kBer);
+  b.start_rx_model(b.rx_config());
+  b.rule.set_warmup_frames(kWarmup);
+
+  // Wrong payload words after the warm-up, for the report
+  std::vector<std::string> wrong_words;
+  uint64_t frame_starts = 0;
+  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
+    frame_starts += (out.user & dsn::kUserFrameStart) != 0;
+    const int errors = bit_errors(out.data, b.history.word(place.sequence));
+    if (!errors || frame_starts <= kWarmup || b.rule.in_tail(place) || wrong_words.size() >= 8) return;
+    char text[160];
+    std::snprintf(text, sizeof text, "delivered frame %llu, transmit frame %llu payload word %d, tuser 0x%x, %d bits",
+                  static_cast<unsigned long long>(frame_starts),
+                  static_cast<unsigned long long>(place.frame_word / kFrame), place.index, out.user, errors);
+    wrong_words.emplace_back(text);
+  };
+
+  run_frames(b, frames);
+  b.drain();
+  print_rx_summary(r, b);
+  check_counters(r, b);
+
+  // The replay holds only if transmit frame 0 starts the receive stream
+  const auto& log = b.tx.frame_log();
+  r.check(!log.empty() && log.front().first_word == 0 && log.front().mfas == 0,
+          "the first transmit frame is not line word 0 with MFAS 0, so the line errors differ from the model run");
+  const uint64_t payload_bits = b.rule.steady_words() * dsn::kWordBits;
+  r.note("stream %s: %llu payload bits after %llu delivered frames", stream.c_str(),
+         static_cast<unsigned long long>(payload_bits), static_cast<unsigned long long>(kWarmup));
+  for (const std::string& text : wrong_words) r.note("payload error after the warm-up: %s", text.c_str());
+  r.check(b.rx.mismatched() == 0, "%llu client words differ from the model",
+          static_cast<unsigned long long>(b.rx.mismatched()));
+  check_clean(r, b);
+  r.check(payload_bits >= kBits, "%llu payload bits after the warm-up, below %llu",
+          static_cast<unsigned long long>(payload_bits), static_cast<unsigned long long>(kBits));
+}
+
+// At G_MAX 320 the model leaves two wrong payload words in a flagged row, and none at 384
+void test_operating_point_stream_s30(Result& r, const RunOptions& o) { operating_point_stream(r, o, "s30"); }
+
+// Wrong payload words that the model leaves in flagged rows at both G_MAX values. At 384
+// the group count never ends a period early in this stream.
+void test_operating_point_stream_s122(Result& r, const RunOptions& o) { operating_point_stream(r, o, "s122"); }
+
 // ---------------------------------------------------------------------------
 // 3. Latency
 
@@ -1214,6 +1276,8 @@ const std::vector<TestCase>& base_test_cases() {
       {"errins_loopback", test_errins_loopback, Set::kCi},
       {"burst_1000_parity", test_burst_1000_parity, Set::kCi},
       {"long_operating_point", test_long_operating_point, Set::kLong},
+      {"operating_point_stream_s30", test_operating_point_stream_s30, Set::kLong},
+      {"operating_point_stream_s122", test_operating_point_stream_s122, Set::kLong},
       {"mf_jump_seed23", test_mf_jump_seed23, Set::kLong},
       {"reset_tx_traffic_seed41", test_reset_tx_traffic_seed41, Set::kCi},
   };
