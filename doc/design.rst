@@ -711,13 +711,13 @@ Budgets
    * - Shortest period at one word a cycle
      - 504 cycles
    * - Last issue cycle of a period (T_ISSUE)
-     - 432
+     - 456
    * - Every flip landed (T_SCHED)
      - 496
    * - Counted groups per period (G_MAX)
-     - 320
+     - 384, three passes over four sets
    * - Decodes per period, four passes, nothing skipped
-     - 8,160 against 16 × 432 lane slots, so four passes rely on skipping
+     - 8,160 against 16 × 456 lane slots, so four passes rely on skipping
    * - Default L
      - 2,541 cycles
    * - Window memory
@@ -725,38 +725,70 @@ Budgets
    * - Syndrome store
      - 5 × 510 × 32 bits in flops
 
-The sequence of a period starts about 13 cycles after *s*, behind the
-scheduler's input register, the period logic and the first drain, so about
-420 cycles remain until T_ISSUE. A group takes one cycle. Before a set whose
-inputs the previous set updates, and at every pass start, the sequencer
-waits until the crossing updates have landed, about 13 cycles after the last
-group (the ten decoder stages, the result stage, the router and the store
-queue). In steady state at the operating point set *k* - 3 is often frozen or
-nearly zero, so set *k* - 1 waits for set *k* in every pass, and a period of
-four passes loses about 100 cycles to waits and drains. With about 270
-groups such a period ends some 60 cycles before T_ISSUE. These cycle counts
-were read from a simulation with a temporary trace of the sequencer, which
-is not part of the testbench.
+The requirements ask for three passes over the window's 2,040 components in
+every block period, which is 384 groups of 16, and G_MAX is set to exactly
+that. Since a group that counts must also be issued unless it only holds
+states that already failed, the sequence of a busy period needs about 384
+cycles of issue plus its waits, and T_ISSUE was moved out to fit them.
 
-Two cases set the constants. After a lock, the first periods with four live
-sets have a nonzero state in nearly every group, so they count G_MAX groups
-and lose the most cycles to waits. With G_MAX = 320 the longest of them in
-``overrun_lock_4.5e-3`` ended at *s* + 395. The newest block also completes after *s* in 124 of the 128
-periods of a multiframe, because the parity of its last row comes at the end
-of a frame row in which the next block has already started. At one word a
-cycle this is at most 58 cycles after *s*, and the sequencer decodes set
-*k* - 2 while it waits. When line gaps push the completion towards C_WAIT,
-the rest of the period no longer fits, so a period whose newest block
-completes after C_LATE runs one pass fewer when P is 3 or more, and vetoes
-at most P - 2 passes so that its last pass stays free of the veto. With P of
-1 or 2 the period is short enough to keep every pass. That never happens at one word a
-cycle. At two valid words in three blocks complete by about *s* + 88, which
-C_WAIT = 96 still takes, and the late ones lose a pass.
+The sequence of a period starts 4 to 7 cycles after *s*, behind the
+scheduler's input register and the period logic. A group takes one cycle.
+Before a set whose inputs the previous set updates, and at every pass start,
+the sequencer waits until the crossing updates have landed. That is 12
+cycles after the last group when the store queues are short (the ten decoder
+stages, the result stage, the router and the store queue), and up to about
+22 when the flips of set *k* have filled the queues of set *k* - 1. With
+four live sets a pass waits once, at its start. In the periods after a lock
+set *k* - 3 is often not live, sets *k* and *k* - 1 then follow each other,
+and a pass waits twice. These cycle counts were read from a simulation with
+a temporary trace of the sequencer, which is not part of the testbench.
 
-The limits were chosen on the model (``make model-ber``) at a pre-FEC BER of
-4.5 × 10⁻³, three seeds of about 1.0 × 10⁸ payload bits and P = 4. The
-table gives post-FEC payload bit errors summed over the seeds, at one word a
-cycle unless it says otherwise.
+Three cases set the constants. After a lock, the first periods have a
+nonzero state in nearly every group, so they count G_MAX groups and lose the
+most cycles to waits. In ``overrun_lock_4.5e-3`` the longest of them issued
+its last group at *s* + 446. It had three live sets, so the budget ran for
+four passes, with 328 groups issued and 56 more counted but skipped as
+failed. In steady state at the operating point the periods of ``post_fec_4.5e-3``
+count 164 to 323 groups (256 in the median period) and issue their last
+group by *s* + 402, so a budget of 320 could end one of them early.
+The newest block also completes after *s* in 124 of the 128 periods of a
+multiframe, because the parity of its last row comes at the end of a frame
+row in which the next block has already started. At one word a cycle this is
+at most 58 cycles after *s*, and the sequencer decodes set *k* - 2 while it
+waits. When line gaps push the completion towards C_WAIT, the rest of the
+period no longer fits, so a period whose newest block completes after C_LATE
+runs one pass fewer when P is 3 or more, and vetoes at most P - 2 passes so
+that its last pass stays free of the veto. A newest block that is not
+complete by C_WAIT costs the same wait without adding a set, and with three
+live sets four passes after it do not fit, so such a period also runs one
+pass fewer. The core bench's cases with the newest block at *s* + C_WAIT and
+one cycle later, after a lock, issue their last group by *s* + 440 and *s* +
+373. With P of 1 or 2 the period is short enough to keep every pass. That
+never happens at one word a cycle. At two valid words in three blocks
+complete by about *s* + 88, which C_WAIT = 96 still takes, and the late ones
+lose a pass.
+
+T_ISSUE leaves 40 cycles before T_SCHED for the decoder pipeline and the
+flip queues of the window memory. In the same runs the window memory had
+taken the last data flip of a period at most 27 cycles after the last issue,
+and the core bench's directed overrun case, which floods the flip queues up
+to T_ISSUE, checks that every flip lands by T_SCHED.
+
+With G_MAX at 320, two passes and a half, the budget also cut steady-state
+periods short. ``make model-ber-streams`` runs the model at 4.5 × 10⁻³ and
+the register defaults on named streams of about 5.2 × 10⁷ payload bits each,
+counted after a warm-up of 60 frames, and fails on any payload bit error.
+On 48 streams G_MAX 320 left 2 wrong bits in one flagged row of stream s30,
+and 384 left none. On 200 streams (``MODEL_BER_STREAMS=200``) 320 ended a
+period early in 179 streams and left 22 wrong bits in six of them, while 384
+ended none early and left 6 wrong bits in three flagged rows of stream s122,
+which no budget causes (see the known issues in the README).
+
+Earlier runs of the model (``make model-ber``, three seeds of about 1.0 ×
+10⁸ payload bits, P = 4) gave the post-FEC payload bit errors below, summed
+over the seeds, at one word a cycle unless the row says otherwise. They were
+made before ``VETO_PASSES`` was capped at 2, which now makes 3 act as 2, and
+with the earlier T_ISSUE, which the model does not use.
 
 .. list-table::
    :header-rows: 1
@@ -774,11 +806,8 @@ cycle unless it says otherwise.
    * - Two words in three, G_MAX 320, C_WAIT 64
      - not run, not run, 7,994 (23 rows unflagged), not run
 
-G_MAX = 320 is the smallest multiple of a set that left no error, so the
-margin below it is small. These runs were made before ``VETO_PASSES`` was
-capped at 2, which now makes 3 act as 2. The runs at two words in three used a variant of
-the model's operating-point program with a gapped line and are not a make
-target.
+The runs at two words in three used a variant of the model's operating-point
+program with a gapped line and are not a make target.
 
 Test plan
 ---------
@@ -926,6 +955,9 @@ least once over the merged data.
    * - ``c_overrun_issue_end``
      - Issue stopped at T_ISSUE with groups left
      - ``overrun_one_lane``, core bench
+   * - ``c_short_not_live``
+     - One pass fewer in a period whose set *k* is not complete by C_WAIT
+     - core bench
    * - ``c_overrun_period_start``
      - Sequence still running at the next period start
      - ``one_lane_clean``
