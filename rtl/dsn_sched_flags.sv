@@ -4,8 +4,9 @@
 // only after a chain start or a settled block, and it settles when it is protected or its
 // row set is all zero. That is decided in the last stage, where the block before it has
 // always settled or not, because requests come in block order. A line stop since the block's
-// first word takes the protection away, and a revoke request clears the flags of a block
-// that was already sent, which then stays settled only if its rows were clean. A first
+// first word takes the protection away, and so does a missed live period (the request says
+// whether the block had all four). A revoke request clears the flags of a block that was
+// already sent, which then stays settled only if its rows were clean. A first
 // request of a decoded block whose predecessor was decoded too, or is a chain start, also
 // gives the aligner a result, failed when most of its rows are nonzero, whatever its
 // protection. Every first request of a decoded block sends a decoded pulse beside it.
@@ -28,6 +29,7 @@ module dsn_sched_flags #(
     input logic decoded_i,
     input logic chain_i,
     input logic stopped_i,
+    input logic full_i,
     input logic revoke_i,
     input logic [dsn_sched_pkg::SLOTS-1:0][COMPS-1:0] comp_nonzero_i,
     output blk_flags_t flags_o,
@@ -54,6 +56,7 @@ module dsn_sched_flags #(
   logic                  decoded_q;
   logic                  chain_q;
   logic                  stopped_q;
+  logic                  full_q;
   logic                  revoke_q;
   logic [BLOCK_SIZE-1:0] rows_q;
 
@@ -78,6 +81,7 @@ module dsn_sched_flags #(
       decoded_q <= decoded_i && mapped_i;
       chain_q   <= chain_i;
       stopped_q <= stopped_i;
+      full_q    <= full_i;
       revoke_q  <= revoke_i;
       rows_q    <= (decoded_i && mapped_i && !revoke_i) ? slot_rows : '0;
     end
@@ -90,6 +94,7 @@ module dsn_sched_flags #(
   logic                              count_decoded_q;
   logic                              count_chain_q;
   logic                              count_stopped_q;
+  logic                              count_full_q;
   logic                              count_revoke_q;
   logic                              count_clean_q;
   logic [BLOCK_SIZE-1:0]             count_rows_q;
@@ -109,6 +114,7 @@ module dsn_sched_flags #(
     count_decoded_q <= decoded_q;
     count_chain_q   <= chain_q;
     count_stopped_q <= stopped_q;
+    count_full_q    <= full_q;
     count_revoke_q  <= revoke_q;
     count_clean_q   <= rows_q == '0;
     count_rows_q    <= rows_q;
@@ -140,7 +146,8 @@ module dsn_sched_flags #(
   assign previous_here = settled_block_q[previous_tag] == count_block_q - BLOCK_W'(32'd1);
   assign after_settled = count_chain_q || (settled_q[previous_tag] && previous_here);
   assign after_decoded = count_chain_q || (was_decoded_q[previous_tag] && previous_here);
-  assign protect = count_decoded_q && after_settled && !count_stopped_q && !count_revoke_q;
+  assign protect = count_decoded_q && count_full_q && after_settled && !count_stopped_q
+      && !count_revoke_q;
 
   always_comb begin
     total = '0;
@@ -217,6 +224,18 @@ module dsn_sched_flags #(
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid_q && (count_stopped_q || count_revoke_q) |=> !flags_o.protected_block
       && flags_o.bad_row == '0 && uncorr_rows_o == '0);
+
+  // A block that missed one of its four live periods is never protected, but it still settles
+  // when its row set is clean
+  short_unprotected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q && !count_full_q |=> !flags_o.protected_block && flags_o.bad_row == '0
+      && uncorr_rows_o == '0);
+
+  short_settled_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q && !count_revoke_q && count_decoded_q && count_clean_q
+      |=> settled_q[flags_o.block]);
 
   // A result needs a decoded predecessor or a chain start
   result_after_decoded_a :

@@ -59,6 +59,9 @@ module dsn_sched_issue #(
     output ctx_t issue_o,
     output logic capture_o,
     output logic overrun_o,
+    // set k found live, for the protection of its block
+    output logic newest_live_o,
+    output dsn_sched_pkg::tag_t newest_live_tag_o,
     output logic active_o,
     output logic idle_o
 );
@@ -399,6 +402,7 @@ module dsn_sched_issue #(
       newest_slow_q    <= 1'b0;
       issue_count_q    <= '0;
       overrun_o        <= 1'b0;
+      newest_live_o    <= 1'b0;
       capture_o        <= 1'b0;
       present_q        <= '0;
       live_static_q    <= '0;
@@ -406,6 +410,7 @@ module dsn_sched_issue #(
       row_ok_q         <= '0;
     end else begin
       overrun_o <= 1'b0;
+      newest_live_o <= 1'b0;
       capture_o <= 1'b0;
       if (issue_now) issue_count_q <= issue_count_q + ISSUE_COUNT_W'(32'd1);
 
@@ -477,6 +482,7 @@ module dsn_sched_issue #(
             end else if (age == 3'd1 && !newest_decided_q && live_static_q[1]) begin
               if (newest_ready) begin
                 newest_live_q    <= 1'b1;
+                newest_live_o    <= 1'b1;
                 newest_decided_q <= 1'b1;
                 newest_slow_q    <= newest_after_late && passes_q >= 4'd3;
               end else if (newest_late || (rec_complete_i[tag_q[1]]
@@ -576,6 +582,8 @@ module dsn_sched_issue #(
       end
     end
   end
+
+  assign newest_live_tag_o = tag_q[1];
 
   assign issue_now = state_q == SEQ_ISSUE && !abort && mask_q != '0
       && (counted_q || budget_q != BUDGET_W'(G_MAX)) && !past_issue && credit;
@@ -708,6 +716,21 @@ module dsn_sched_issue #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == SEQ_DRAIN && all_drained && !abort && !start_now) [* SETTLE] |=>
       state_q != SEQ_DRAIN);
+
+  // Set k is found live once, in pass 1, and only when its block completed by s + C_WAIT
+  newest_live_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      newest_live_o |-> newest_live_q && newest_decided_q && pass_q == '0 && $past(
+      !newest_live_q
+  ));
+
+  newest_live_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      newest_live_o |-> rec_complete_i[tag_q[1]] && rec_loaded_i[tag_q[1]]
+      && (complete_delay <= cycle_t'(C_WAIT) || complete_delay[CYCLE_W-1]));
+
+  newest_live_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(newest_live_q) |-> newest_live_o);
 
   // a shortened period keeps its last pass free of the veto
   short_period_a :

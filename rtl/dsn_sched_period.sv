@@ -6,7 +6,9 @@
 // and has its row flags requested exactly once. A block also records
 // whether the line stopped between its first word and its departure, which takes its
 // protection away, and a block whose flags went out before such a stop gets a second request
-// at its departure that revokes them.
+// at its departure that revokes them. Protection also needs four live periods, so a block
+// records whether the sequencer found its set live at d = 0 and whether it was still open at
+// the period start where it is at d = 3.
 module dsn_sched_period #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter type rx_word_t = dsn_fec_pkg::rx_word_t,
@@ -37,6 +39,9 @@ module dsn_sched_period #(
     input col_load_t col_load_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic [LATENCY_W-1:0] latency_i,
+    // set k found live by the sequencer
+    input logic newest_live_i,
+    input dsn_sched_pkg::tag_t newest_live_tag_i,
     output dsn_sched_pkg::cycle_t cycle_o,
     // period start, after freezing
     output logic period_start_o,
@@ -74,6 +79,7 @@ module dsn_sched_period #(
     output logic [BLOCK_W-1:0] flag_block_o,
     output logic flag_chain_o,
     output logic flag_stopped_o,
+    output logic flag_full_o,
     output logic flag_revoke_o
 );
 
@@ -288,6 +294,64 @@ module dsn_sched_period #(
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       depart_now[tag] = valid_q[tag] && !departed_q[tag] && cycle_q == depart_cycle_q[tag];
+    end
+  end
+
+  // Blocks still open at the period start where they are at d = 3
+  logic [TAGS-1:0] fourth_open;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      logic [BLOCK_W-1:0] age;
+      age = block_q[newest_tag_q] - block_q[tag];
+      fourth_open[tag] = period_pending_q && valid_q[tag] && age == BLOCK_W'(32'd4)
+          && !frozen_q[tag] && !freeze_now[tag] && !depart_now[tag];
+    end
+  end
+
+  // Live periods. The bits of a tag are cleared a cycle after its new record or a flush, from
+  // registers, to keep them off the paths from the word. The clear wins over a set in that
+  // cycle, which can only be for the block that had the tag before.
+  logic [TAGS-1:0] live_first_q;
+  logic [TAGS-1:0] live_fourth_q;
+  logic [TAGS-1:0] live_clear;
+  logic            partial_pending_q;
+  tag_t            partial_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_pending_q <= 1'b0;
+    end else begin
+      partial_pending_q <= partial_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    partial_tag_q <= partial_tag;
+  end
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      live_clear[tag] = (flush_o && !frozen_q[tag])
+          || (period_pending_q && newest_tag_q == tag_t'(tag))
+          || (partial_pending_q && partial_tag_q == tag_t'(tag));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_first_q  <= '0;
+      live_fourth_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (live_clear[tag]) begin
+          live_first_q[tag]  <= 1'b0;
+          live_fourth_q[tag] <= 1'b0;
+        end else begin
+          if (newest_live_i && newest_live_tag_i == tag_t'(tag)) live_first_q[tag] <= 1'b1;
+          if (fourth_open[tag]) live_fourth_q[tag] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -524,6 +588,7 @@ module dsn_sched_period #(
   assign flag_block_o = block_q[flag_tag];
   assign flag_chain_o = !orphan_now && chain_q[flag_tag];
   assign flag_stopped_o = !orphan_now && stop_mark[flag_tag];
+  assign flag_full_o = !orphan_now && live_first_q[flag_tag] && live_fourth_q[flag_tag];
   assign flag_revoke_o = revoke_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -790,6 +855,58 @@ module dsn_sched_period #(
       assert_flushed_q && flag_now && !orphan_now && !revoke_now && assert_new_q[flag_tag]
       && !departed_q[flag_tag] && !depart_now[flag_tag]
       |-> assert_cycles_q > 32'(latency_i) || assert_words_q >= WIN_WORDS);
+
+  // Period starts that each record has seen since its own, whether it was still open at the
+  // fourth after that (where it is at d = 3), and whether its set was found live at d = 0. A
+  // sequence that is cut off by the next period start can still report in the cycle after it.
+  int unsigned            assert_starts_q[TAGS];
+  logic        [TAGS-1:0] assert_open_q;
+  logic        [TAGS-1:0] assert_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) assert_starts_q[tag] <= 0;
+      assert_open_q  <= '0;
+      assert_first_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (period_pending_q && valid_q[tag] && assert_starts_q[tag] < 8) begin
+          assert_starts_q[tag] <= assert_starts_q[tag] + 1;
+          if (assert_starts_q[tag] == 4) begin
+            assert_open_q[tag] <= !frozen_q[tag] && !freeze_now[tag] && !depart_now[tag];
+          end
+        end
+      end
+      if (newest_live_i) assert_first_q[newest_live_tag_i] <= 1'b1;
+      if (start_event) begin
+        assert_starts_q[start_tag] <= 0;
+        assert_open_q[start_tag]   <= 1'b0;
+        assert_first_q[start_tag]  <= 1'b0;
+      end
+      if (partial_event) begin
+        assert_starts_q[partial_tag] <= 1;
+        assert_open_q[partial_tag]   <= 1'b0;
+        assert_first_q[partial_tag]  <= 1'b0;
+      end
+    end
+  end
+
+  live_at_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      newest_live_i |-> valid_q[newest_live_tag_i] && (assert_starts_q[newest_live_tag_i] == 2
+      || (assert_starts_q[newest_live_tag_i] == 3 && period_start_o)));
+
+  // A block whose flags carry four live periods was found live at d = 0 and was not frozen
+  // at the start of its period at d = 3
+  four_periods_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_now && flag_full_o |-> assert_first_q[flag_tag] && assert_open_q[flag_tag]
+      && assert_starts_q[flag_tag] >= 5);
+
+  // A new record starts with neither bit
+  live_cleared_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      period_start_o |-> !live_first_q[newest_tag_q] && !live_fourth_q[newest_tag_q]);
 
   // A mapped tag owns its slot, so an eviction never unmaps a newer block
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_owner

@@ -159,7 +159,10 @@ module dsn_window_scheduler #(
   logic   [    BLOCK_W-1:0]                    flag_block;
   logic                                        flag_chain;
   logic                                        flag_stopped;
+  logic                                        flag_full;
   logic                                        flag_revoke;
+  logic                                        newest_live;
+  tag_t                                        newest_live_tag;
 
   dsn_sched_period #(
       .CFG(CFG),
@@ -173,6 +176,8 @@ module dsn_window_scheduler #(
       .complete_i(complete_i),
       .col_load_i(col_event_q),
       .latency_i(latency_i),
+      .newest_live_i(newest_live),
+      .newest_live_tag_i(newest_live_tag),
       .cycle_o(cycle),
       .period_start_o(period_start),
       .period_cycle_o(period_cycle),
@@ -205,6 +210,7 @@ module dsn_window_scheduler #(
       .flag_block_o(flag_block),
       .flag_chain_o(flag_chain),
       .flag_stopped_o(flag_stopped),
+      .flag_full_o(flag_full),
       .flag_revoke_o(flag_revoke)
   );
 
@@ -261,6 +267,8 @@ module dsn_window_scheduler #(
       .issue_o(issue),
       .capture_o(capture),
       .overrun_o(overrun_o),
+      .newest_live_o(newest_live),
+      .newest_live_tag_o(newest_live_tag),
       .active_o(seq_active),
       .idle_o(seq_idle)
   );
@@ -413,6 +421,7 @@ module dsn_window_scheduler #(
       .decoded_i(flag_decoded),
       .chain_i(flag_chain),
       .stopped_i(flag_stopped),
+      .full_i(flag_full),
       .revoke_i(flag_revoke),
       .comp_nonzero_i(comp_nonzero_i),
       .flags_o(flags_o),

@@ -66,6 +66,7 @@ module dsn_sched_issue_props #(
   issue_ctx_t issue;
   logic       capture;
   logic       overrun;
+  logic       newest_live;
   logic       active;
   logic       idle;
 
@@ -108,6 +109,8 @@ module dsn_sched_issue_props #(
       .issue_o             (issue),
       .capture_o           (capture),
       .overrun_o           (overrun),
+      .newest_live_o       (newest_live),
+      .newest_live_tag_o   (),
       .active_o            (active),
       .idle_o              (idle)
   );
@@ -160,6 +163,7 @@ module dsn_sched_issue_props #(
     if (rst_n) begin
       issue_c : cover (issue.valid);
       column_closed_c : cover (column_closed);
+      newest_live_c : cover (newest_live);
     end
   end
 `else
@@ -168,6 +172,9 @@ module dsn_sched_issue_props #(
 
   issue_c :
   cover property (@(posedge clk) disable iff (!rst_n) issue.valid);
+
+  newest_live_c :
+  cover property (@(posedge clk) disable iff (!rst_n) newest_live);
 `endif
 
 endmodule
