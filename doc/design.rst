@@ -234,6 +234,30 @@ protection and no rows. The deframer keeps the later flags. The flags unit
 keeps a clean bit per tag, so the block stays settled only if its row set was
 zero. Rows counted in ``UNCORR_ROWS`` at the first request stay counted.
 
+A decoded block is protected only when its set has been live in four periods,
+at *d* = 0, 1, 2 and 3. We keep two bits per block record for this in
+``dsn_sched_period``. The first is set when the sequencer decides in pass 1
+that set *k* is live, which it reports with the tag of set *k*. The second is
+set at the period start where the block is at *d* = 3, if the block is not
+frozen then. The period module takes that bit itself and not from the
+sequencer, because a sequence that runs on past a period start delays the
+next one. A set that was live at *d* = 0 and is still open at *d* = 3 was also
+live in between, so the two bits are enough. The flag request carries both,
+and ``dsn_sched_flags`` does not protect a block that misses one. The settled
+rule does not change, so a short block whose row set is zero still lets the
+next block with four periods be protected. For example, at the default *L* a
+line with a few idle cycles in every period makes the first word of a block
+depart before *s* + T_SCHED of its fourth period. The block freezes at that
+period start, its second bit stays clear, and its words leave flagged. A
+sequence abandoned in an overrun before it decided on set *k* leaves the
+first bit clear, which errs on the side of no protection.
+
+Both bits are cleared in the cycle after a new record for the tag, and a
+flush clears them for every block that is not frozen. The clears are taken
+from the registered period start, partial record and flush, to add no logic
+to the paths from the incoming word. A set that lands in the same cycle can
+only be for the block that had the tag before, so the clear wins.
+
 Two cases need care after a flush. When the lock comes back in the middle of
 a block, that block's start word arrived out of lock and made no record. The
 first word in lock then makes a record for the block it lies in (the first
