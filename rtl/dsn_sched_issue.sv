@@ -1,9 +1,10 @@
 // Decode sequencer of one period: P passes over the live sets in the order d = 2, 0, 3, 1,
-// one pass fewer when set k completes after C_LATE or not at all, one group of 16
-// components a cycle. A set is issued only when no update into it is still on its way (its
-// token count and queue flags are zero for SETTLE cycles), and each pass starts with a full
-// drain and the capture of every component's nonzero flag. Groups with no nonzero component
-// are skipped, the G_MAX budget ends the sequence, and issue stops at s + T_ISSUE.
+// one pass fewer with fewer than four live sets or a set k complete after C_LATE, one
+// group of 16 components a cycle. A set is issued only when no update into it is still on
+// its way (its token count and queue flags are zero for SETTLE cycles), and each pass
+// starts with a full drain and the capture of every component's nonzero flag. Groups with
+// no nonzero component are skipped, the G_MAX budget ends the sequence, and issue stops at
+// s + T_ISSUE.
 module dsn_sched_issue #(
     parameter dsn_fec_pkg::dsn_cfg_t CFG = dsn_fec_pkg::DSN_CFG,
     parameter int unsigned OUTSTANDING = 8,
@@ -104,6 +105,7 @@ module dsn_sched_issue #(
   logic       [     3:0] veto_passes_q;
   logic       [     3:0] veto_short_q;
   logic       [     3:0] veto_limit;
+  logic       [     3:0] passes_now;
 
   logic       [  AGES:0] present_now;
   tag_t       [  AGES:0] tag_now;
@@ -115,6 +117,24 @@ module dsn_sched_issue #(
           && rec_block_i[tag_now[index]] == rec_block_i[newest_tag_i] - BLOCK_W'(index);
     end
   end
+
+  // Sets live from the start, set k while it may still become live. With fewer than four
+  // live sets the period runs one pass fewer, because the sets that remain wait on each
+  // other in every pass and four passes of them no longer fit before T_ISSUE.
+  logic [AGES-1:0] live_now;
+  logic            few_live_now;
+  logic [     3:0] start_passes;
+
+  always_comb begin
+    for (int unsigned index = 0; index < AGES; index++) begin
+      live_now[index] = index != 0 && present_now[index]
+          && (index == 1 ? rec_sound_i[tag_now[index]] : rec_protected_i[tag_now[index]])
+          && !rec_frozen_i[tag_now[index]];
+    end
+  end
+
+  assign few_live_now = live_now[AGES-1:1] != '1;
+  assign start_passes = period_start_i ? passes_now : passes_q;
 
   // Set k completion, decided from the arrival cycle of its completing word
   logic   newest_complete_in_time;
@@ -424,9 +444,7 @@ module dsn_sched_issue #(
         for (int unsigned index = 0; index < AGES; index++) begin
           present_q[index] <= present_now[index];
           // set k may still be arriving, so it counts as protected so far
-          live_static_q[index] <= index != 0 && present_now[index]
-              && (index == 1 ? rec_sound_i[tag_now[index]] : rec_protected_i[tag_now[index]])
-              && !rec_frozen_i[tag_now[index]];
+          live_static_q[index] <= live_now[index];
           row_ok_q[index]      <= present_now[index]
               && (index == 1 ? rec_sound_i[tag_now[index]] : rec_protected_i[tag_now[index]])
               && !rec_frozen_i[tag_now[index]];
@@ -436,7 +454,7 @@ module dsn_sched_issue #(
         end
         newest_live_q    <= 1'b0;
         newest_decided_q <= 1'b0;
-        newest_slow_q    <= 1'b0;
+        newest_slow_q    <= few_live_now && start_passes >= 4'd3;
         restart_q        <= 1'b0;
         pass_q           <= '0;
         budget_q         <= '0;
@@ -484,11 +502,11 @@ module dsn_sched_issue #(
                 newest_live_q    <= 1'b1;
                 newest_live_o    <= 1'b1;
                 newest_decided_q <= 1'b1;
-                newest_slow_q    <= newest_after_late && passes_q >= 4'd3;
+                newest_slow_q    <= newest_slow_q || (newest_after_late && passes_q >= 4'd3);
               end else if (newest_late || (rec_complete_i[tag_q[1]]
                   && !(newest_complete_in_time && rec_protected_i[tag_q[1]]))) begin
                 newest_decided_q <= 1'b1;
-                newest_slow_q    <= (newest_late || newest_after_late) && passes_q >= 4'd3;
+                newest_slow_q    <= passes_q >= 4'd3;
               end
             end else if (!set_live) begin
               order_q <= order_q + ORDER_W'(32'd1);
@@ -550,13 +568,11 @@ module dsn_sched_issue #(
   localparam logic [3:0] PASSES_MAX = 4'd8;
   localparam logic [3:0] VETO_MAX = 4'd2;
 
-  logic [3:0] passes_now;
-
   assign passes_now = (passes_i == '0) ? 4'd1 : (passes_i > PASSES_MAX) ? PASSES_MAX : passes_i;
 
   // At most two passes and never the last one are vetoed, so that a miscorrection of set k
-  // in pass 1 can be undone, also when G_MAX ends the period within its third pass. A period
-  // shortened by a late set k keeps its last pass free with the smaller veto count.
+  // in pass 1 can be undone. A period run one pass short keeps its last pass free with the
+  // smaller veto count.
   logic [3:0] veto_capped;
   logic [3:0] veto_now;
   logic [3:0] veto_short_now;
