@@ -206,8 +206,8 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
   const int n = code_.half();
   const int lanes = config_.lanes;
   // At most two passes are vetoed, and never the last pass of the period, shortened
-  // or not. When G_MAX ends the period inside pass 3, that pass still reaches sets
-  // d = 2 and 0 and can undo a miscorrection of set k in pass 1.
+  // or not. Two passes count at most 256 groups, so G_MAX always lets pass 3 run in
+  // full, and it can undo a miscorrection of set k in pass 1.
   const int vetoed = std::min({config_.veto_passes, kMaxVetoPasses, period_passes(config_) - 1});
   const bool veto_on = pass < vetoed;
   auto captured = [&](int64_t s, int comp, bool& zero) {

@@ -20,7 +20,7 @@ struct Options {
   std::vector<std::string> seeds = {"ber-a", "ber-b", "ber-c"};
   std::vector<int> passes = {3, 4};
   std::vector<int> veto = {0, 1, 2, 3};  // -1 stands for P, which acts as P - 1
-  int g_max = 320;
+  int g_max = 384;
   int warmup = 40;  // delivered frames left out of the figures
   std::string order = "2031";
   bool first_block_flips = false;
@@ -81,7 +81,7 @@ RunResult run(const Options& o, const std::string& seed, int passes, int veto) {
   Xoshiro256 data(named_seed(seed + "/payload"));
 
   // Unprotected words after the warm-up are not counted, so 24 frames are added for
-  // them. At G_MAX 320 one run needed about ten.
+  // them. At G_MAX 320 one run needed about ten, and at 384 none of the three seeds did.
   const uint64_t frames = (o.min_bits + 237 * 512) / (kPayloadWords * kWordBits) + o.warmup + 24;
   std::vector<std::vector<Word>> sent;
   RunResult r;

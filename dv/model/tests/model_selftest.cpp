@@ -732,9 +732,10 @@ void test_passes_clamp() {
 
 // Stall patterns of 4 rows and 4 columns, one stall row and one stall column in
 // each of the 32 groups of every block, so that every group of every live set
-// stays nonzero. A pass then counts 128 groups and G_MAX = 320 ends the period in
-// pass 3, after sets d = 2 and 0. With DEC_CFG 0x34 a row of the newest block that
-// pass 1 miscorrects to zero must be undone by pass 3 of the next period.
+// stays nonzero. A pass then counts 128 groups, so G_MAX = 384 lets three passes
+// run in full and ends the period at the start of pass 4. With DEC_CFG 0x34 a row
+// of the newest block that pass 1 miscorrects to zero must be undone by pass 3 of
+// the next period.
 constexpr int kStallRowOffset = 7;
 constexpr int kStallColumnOffset = 11;
 constexpr int kMiscorrectedRow = 16 * 9 + 14;
@@ -781,7 +782,7 @@ void test_veto_cap_stall() {
   constexpr int64_t kMiscorrectedBlock = 7;
   std::map<int64_t, BitMatrix> sent;
   BitMatrix previous(n);
-  bool budget_in_pass_3 = true;
+  bool budget_after_pass_3 = true;
   bool miscorrected = false;
   bool undone = false;
   int crossing_vetoes = 0;
@@ -819,7 +820,8 @@ void test_veto_cap_stall() {
           return true;
       return false;
     };
-    if (k >= 4 && k < kBlocks) budget_in_pass_3 &= st.budget_hit && st.passes_run == 3;
+    if (k >= 4 && k < kBlocks)
+      budget_after_pass_3 &= st.budget_hit && st.passes_run == 4 && st.groups_issued == 3 * 128;
     if (k == kMiscorrectedBlock)
       miscorrected = window.state(kMiscorrectedBlock, kMiscorrectedRow) == 0 && row_wrong();
     if (k == kMiscorrectedBlock + 1) {
@@ -828,7 +830,7 @@ void test_veto_cap_stall() {
     }
   }
   for (const DepartedBlock& d : pipe.drain()) score(d);
-  check(budget_in_pass_3, "stall patterns in every group: G_MAX ends every full period inside pass 3");
+  check(budget_after_pass_3, "stall patterns in every group: G_MAX ends every full period at the start of pass 4");
   check(miscorrected, "DEC_CFG 0x34: pass 1 miscorrects the row of the newest block to zero");
   check(undone && crossing_vetoes >= 2 * 8,
         "DEC_CFG 0x34: pass 3 of the next period undoes the miscorrection (" + std::to_string(crossing_vetoes) +
