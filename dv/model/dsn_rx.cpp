@@ -269,6 +269,7 @@ struct RxModel::Impl {
     bool departed_early = false;     // a word departed before the block was complete
     bool frozen = false;
     bool retired = false;            // dropped from the window by a flush
+    uint8_t live_periods = 0;        // bit d: its set was live in the period with the block at d
   };
   std::map<int64_t, BlockRec> blocks;
   int64_t newest_added = -1;
@@ -837,14 +838,13 @@ struct RxModel::Impl {
     for (int i = 0; i < 4; ++i) wc.order[i] = cfg.pass_order[i];
     window.set_config(wc);
     const PeriodStats st = window.run_period(k, newest_complete);
+    note_live_sets(k, newest_complete);
     if (trace) {
       std::printf("period s=%llu k=%lld newest_complete=%d live:", static_cast<unsigned long long>(p.start),
                   static_cast<long long>(k), newest_complete);
       for (int d = 0; d < 4; ++d) {
         auto it = blocks.find(k - d);
-        const bool live = it != blocks.end() && it->second.in_window && it->second.decoded && !window.frozen(k - d) &&
-                          (d > 0 || newest_complete);
-        std::printf(" %d", live);
+        std::printf(" %d", it != blocks.end() && ((it->second.live_periods >> d) & 1));
       }
       std::printf(" passes=%d groups=%d flips=%d xveto=%d fveto=%d budget=%d\n", st.passes_run, st.groups_issued,
                   st.flips, st.veto_crossing, st.veto_frozen, st.budget_hit);
@@ -862,6 +862,16 @@ struct RxModel::Impl {
     // The staircase part takes half the period's flips once they are all counted
     const uint64_t shows = p.start + static_cast<uint64_t>(cfg.t_sched) + kCounterDelay;
     changes.push_back({shows, Change::kStaircase, static_cast<uint32_t>(period_flips.size() / 2)});
+  }
+
+  // Live sets of the period with newest set k, as run_period takes them
+  void note_live_sets(int64_t k, bool newest_complete) {
+    for (int d = 0; d < 4; ++d) {
+      auto it = blocks.find(k - d);
+      if (it == blocks.end() || !it->second.in_window || !it->second.decoded || window.frozen(k - d)) continue;
+      if (d == 0 && !newest_complete) continue;
+      it->second.live_periods |= static_cast<uint8_t>(1u << d);
+    }
   }
 
   // FRAME_CORR as it reads in `cycle`, which lies at most a few cycles past the
@@ -1099,11 +1109,14 @@ struct RxModel::Impl {
       after_settled = previous->second.settled;
     }
     // A stop between its first arrival and its flags takes the protection,
-    // whatever the block before it
+    // whatever the block before it, and so does a set that was not live at
+    // d = 0, 1, 2 and 3. The periods are all known at the freeze, so the count
+    // of flagged rows follows them too.
     b.stopped = stopped_between(b.first_arrival, lead_cycle(b));
-    b.is_protected = after_settled && !b.stopped;
+    const bool four_periods = b.live_periods == 0xf;
+    b.is_protected = after_settled && four_periods && !b.stopped;
     b.settled = b.is_protected || b.clean;
-    if (after_settled && !stopped_between(b.first_arrival, b.freeze_cycle))
+    if (after_settled && four_periods && !stopped_between(b.first_arrival, b.freeze_cycle))
       for (uint8_t f : b.rows) counters.uncorrectable_rows += f;
     if (b.is_protected) b.flags = b.rows;
   }

@@ -1742,8 +1742,21 @@ void test_link_modes() {
 
 }  // namespace
 
-// Line stop of a given length in the middle of block 8, with a stall pattern in
-// that block so that it cannot settle
+// Lines with stall rows in block 8, so that it never freezes clean, and neither
+// does block 9, whose row set holds their columns. Before line word `hold_word`
+// the line is held idle up to the arrival of `from_word` plus `offset`, and from
+// then on `valid_after` gives the valid cycles.
+struct HeldLine {
+  RxConfig rc = staircase_config();
+  std::string seed = "line stop";
+  int frames = 40;
+  std::function<bool(uint64_t)> valid = [](uint64_t) { return true; };
+  std::function<bool(uint64_t)> valid_after;
+  int hold_word = -1;
+  int from_word = 0;
+  uint64_t offset = 0;
+};
+
 struct GapRun {
   std::vector<ClientOut> got;
   std::vector<uint64_t> arrivals;
@@ -1753,17 +1766,35 @@ struct GapRun {
 
 constexpr int kGapBlock = 8;
 
-// First line word of a block, at bit offset 0 from frame 0
+// First line word of a block, and the word that completes it, at bit offset 0 from frame 0
 int block_first_word(int64_t block) {
   const int64_t u = block * kBlockSize;
   return static_cast<int>((u / kSlotsPerFrame) * kFrameWords +
                           slot_bit_position(static_cast<int>(u % kSlotsPerFrame), 0) / kWordBits);
 }
 
-GapRun run_with_gap(int idle_cycles) {
-  Link link(staircase_config(), "line stop");
-  const int last_before = block_first_word(kGapBlock) + 100;
-  for (int f = 0; f < 40; ++f) {
+int block_last_word(int64_t block) {
+  const int64_t u = block * kBlockSize + kBlockSize - 1;
+  return static_cast<int>((u / kSlotsPerFrame) * kFrameWords +
+                          slot_bit_position(static_cast<int>(u % kSlotsPerFrame), kBlockSize - 1) / kWordBits);
+}
+
+// Block of a payload byte of a frame
+int64_t payload_block(int frame, int byte) {
+  const int row = byte / (kInfoBytes - kOhBytes);
+  const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
+  return static_cast<int64_t>(kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize;
+}
+
+GapRun run_held(const HeldLine& h) {
+  Link link(h.rc, h.seed);
+  bool held = false;
+  uint64_t resume = 0;
+  link.valid = [&](uint64_t c) {
+    if (!held) return h.valid(c);
+    return c == resume || (c > resume && (h.valid_after ? h.valid_after(c) : h.valid(c)));
+  };
+  for (int f = 0; f < h.frames; ++f) {
     std::vector<Word> payload(kPayloadWords);
     for (Word& w : payload)
       for (uint64_t& x : w.w) x = link.data.next();
@@ -1777,9 +1808,12 @@ GapRun run_with_gap(int idle_cycles) {
         line[n / kWordBits].flip_bit(n % kWordBits);
       }
     for (int i = 0; i < kFrameWords; ++i) {
+      if (f * kFrameWords + i == h.hold_word) {
+        resume = link.arrivals[h.from_word] + h.offset;
+        held = true;
+        while (link.cycle < resume) link.rx.advance(link.cycle++);
+      }
       link.push_word(line[i]);
-      if (f * kFrameWords + i == last_before)
-        for (int k = 0; k < idle_cycles; ++k) link.rx.advance(link.cycle++);
     }
   }
   link.finish();
@@ -1791,10 +1825,15 @@ GapRun run_with_gap(int idle_cycles) {
   return run;
 }
 
+uint64_t block_arrival(const GapRun& run, int64_t block) {
+  const size_t w = static_cast<size_t>(block_first_word(block));
+  return w < run.arrivals.size() ? run.arrivals[w] : UINT64_MAX;
+}
+
 // Blocks that the gap reaches between the arrival of their first word and the
 // taking of their row flags, F_LEAD cycles before that word leaves
-std::vector<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
-  std::vector<int64_t> hit;
+std::set<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
+  std::set<int64_t> hit;
   uint64_t stop_begin = 0, stop_end = 0;
   for (size_t i = 1; i < run.arrivals.size(); ++i) {
     if (run.arrivals[i] - run.arrivals[i - 1] - 1 < static_cast<uint64_t>(rc.t_stop)) continue;
@@ -1802,185 +1841,297 @@ std::vector<int64_t> blocks_stopped(const GapRun& run, const RxConfig& rc) {
     stop_end = run.arrivals[i];
   }
   if (stop_end == 0) return hit;
-  auto arrival = [&](int64_t block) {
-    const size_t w = static_cast<size_t>(block_first_word(block));
-    return w < run.arrivals.size() ? run.arrivals[w] : UINT64_MAX;
-  };
-  for (int64_t j = 1; arrival(j + 5) != UINT64_MAX; ++j) {
-    const uint64_t first = arrival(j);
+  for (int64_t j = 1; block_arrival(run, j + 5) != UINT64_MAX; ++j) {
+    const uint64_t first = block_arrival(run, j);
     const uint64_t taken = first + rc.latency - rc.f_lead;
-    if (first < stop_end && taken >= stop_begin) hit.push_back(j);
+    if (first < stop_end && taken >= stop_begin) hit.insert(j);
   }
   return hit;
 }
 
-// At two valid words in three and L = 2,700, block 8 freezes at the start of the
-// period of block 11, about 400 cycles before its row flags are taken. A stop that
-// begins in between takes its protection and row flags, but its stall rows were
-// counted at the freeze and stay in UNCORR_ROWS.
-struct FreezeStop {
-  std::vector<ClientOut> got;
-  Counters counters;
-  uint64_t freeze = 0;
-  uint64_t flags_taken = 0;
-  uint64_t stop_begin = 0;
-  int first_frame = -1;
-};
-
-FreezeStop run_freeze_stop(int idle_cycles) {
-  RxConfig rc = staircase_config();
-  rc.latency = 2700;
-  Link link(rc, "freeze then stop");
-  link.valid = [](uint64_t c) { return c % 3 != 2; };
-  const int freeze_word = block_first_word(kGapBlock + 3);
-  for (int f = 0; f < 44; ++f) {
-    std::vector<Word> payload(kPayloadWords);
-    for (Word& w : payload)
-      for (uint64_t& x : w.w) x = link.data.next();
-    link.sent.push_back(payload);
-    FrameWords line = link.tx.build_frame(payload, Mode::kStaircase);
-    for (int r : {20, 30, 40, 50})
-      for (int c : {100, 150, 200, 250}) {
-        const int u = kGapBlock * kBlockSize + r;
-        if (u / kSlotsPerFrame != f) continue;
-        const int n = slot_bit_position(u % kSlotsPerFrame, c);
-        line[n / kWordBits].flip_bit(n % kWordBits);
-      }
-    for (int i = 0; i < kFrameWords; ++i) {
-      link.push_word(line[i]);
-      if (f * kFrameWords + i == freeze_word + 30)
-        for (int k = 0; k < idle_cycles; ++k) link.rx.advance(link.cycle++);
-    }
+// Blocks that miss one of their four live periods: B_j completes after s + C_WAIT
+// of the period that B_(j+1) starts, or its first word departs before s + T_SCHED
+// of the period that B_(j+4) starts, so that it is frozen there. The runs leave
+// no word of these blocks early.
+std::set<int64_t> blocks_short(const GapRun& run, const RxConfig& rc) {
+  std::set<int64_t> short_blocks;
+  for (int64_t j = 1; block_arrival(run, j + 5) != UINT64_MAX; ++j) {
+    const uint64_t complete = run.arrivals[static_cast<size_t>(block_last_word(j))];
+    const bool late = complete > block_arrival(run, j + 1) + static_cast<uint64_t>(rc.c_wait);
+    const bool frozen = block_arrival(run, j) + rc.latency < block_arrival(run, j + 4) + static_cast<uint64_t>(rc.t_sched);
+    if (late || frozen) short_blocks.insert(j);
   }
-  link.finish();
-  FreezeStop run;
-  run.got = link.got;
-  run.counters = link.rx.counters();
-  run.first_frame = compare(link).first_frame;
-  run.freeze = link.arrivals[freeze_word];
-  run.flags_taken = link.arrivals[block_first_word(kGapBlock)] + rc.latency - rc.f_lead;
-  run.stop_begin = link.arrivals[freeze_word + 30] + rc.t_stop;
-  // The period before must not freeze it: its first word leaves T_SCHED or more after that start
-  const uint64_t departure = run.flags_taken + rc.f_lead;
-  const uint64_t before = link.arrivals[block_first_word(kGapBlock + 2)];
-  if (!(departure < run.freeze + rc.t_sched && departure >= before + rc.t_sched)) run.freeze = 0;
-  return run;
+  return short_blocks;
 }
 
-void test_link_freeze_then_stop() {
-  auto block_of = [](int frame, int byte) {
-    const int row = byte / (kInfoBytes - kOhBytes);
-    const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
-    return static_cast<int64_t>((kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize);
-  };
-  const FreezeStop reference = run_freeze_stop(0);
-  const FreezeStop run = run_freeze_stop(300);
-  // Blocks 8 to 11 lose their protection to the stop, which comes while block 11
-  // arrives. Block 11 freezes clean, so block 12 is protected again.
-  uint64_t stopped_words = 0, stopped_unprotected = 0, after_words = 0, after_unprotected = 0, uncorrectable = 0;
+// Protection from block `first` on, when block first - 1 is settled and the blocks
+// of `lost` lose theirs. Only the stall block and the one after it never freeze
+// clean. Returns the blocks that are not protected.
+std::set<int64_t> unprotected_chain(const std::set<int64_t>& lost, int64_t first, int64_t last) {
+  std::set<int64_t> out;
+  bool settled = true;
+  for (int64_t j = first; j <= last; ++j) {
+    const bool is_protected = settled && !lost.count(j);
+    if (!is_protected) out.insert(j);
+    settled = is_protected || (j != kGapBlock && j != kGapBlock + 1);
+  }
+  return out;
+}
+
+// A run against its reference, word by word. Words that touch a block of
+// `unprotected` must carry the unprotected flag and no row flag, the other words
+// the reference's flags, and every word the reference's data.
+struct FlagCompare {
+  bool same_length = false;
+  uint64_t data_differ = 0;
+  uint64_t flags_differ = 0;
+  uint64_t touched = 0;
+  uint64_t uncorrectable = 0;
+  std::string first_differ;
+};
+
+FlagCompare compare_flags(const GapRun& run, const GapRun& reference, const std::set<int64_t>& unprotected) {
+  FlagCompare out;
+  out.same_length = run.got.size() == reference.got.size() && run.first_frame == reference.first_frame;
+  int frame = reference.first_frame - 1, word = 0;
+  for (size_t i = 0; out.same_length && i < run.got.size(); ++i) {
+    const ClientOut& g = run.got[i];
+    const ClientOut& e = reference.got[i];
+    if (g.user & kUserFrameStart) {
+      ++frame;
+      word = 0;
+    }
+    const int64_t low = payload_block(frame, kWordBytes * word);
+    const int64_t high = payload_block(frame, kWordBytes * word + kWordBytes - 1);
+    bool touched = false;
+    for (int64_t j = low; j <= high; ++j) touched |= unprotected.count(j) != 0;
+    const uint8_t expected = touched ? static_cast<uint8_t>((e.user & ~kUserUncorrectable) | kUserUnprotected) : e.user;
+    out.data_differ += g.data != e.data;
+    if (g.user != expected) {
+      if (!out.flags_differ)
+        out.first_differ = ", first at frame " + std::to_string(frame) + " word " + std::to_string(word) + " tuser " +
+                           std::to_string(g.user) + " expected " + std::to_string(expected);
+      ++out.flags_differ;
+    }
+    out.touched += touched;
+    out.uncorrectable += (g.user & kUserUncorrectable) != 0;
+    ++word;
+  }
+  return out;
+}
+
+// Words of blocks `first` to `last` alone, and how many of them are unprotected
+std::pair<uint64_t, uint64_t> words_of_blocks(const GapRun& run, int64_t first, int64_t last) {
+  uint64_t words = 0, unprotected = 0;
   int frame = run.first_frame - 1, word = 0;
   for (const ClientOut& g : run.got) {
     if (g.user & kUserFrameStart) {
       ++frame;
       word = 0;
     }
-    const int64_t low = block_of(frame, kWordBytes * word);
-    const int64_t high = block_of(frame, kWordBytes * word + kWordBytes - 1);
-    if (high >= kGapBlock && low <= kGapBlock + 3) {
-      ++stopped_words;
-      stopped_unprotected += (g.user & kUserUnprotected) != 0;
-    } else if (low > kGapBlock + 3 && high <= kGapBlock + 8) {
-      ++after_words;
-      after_unprotected += (g.user & kUserUnprotected) != 0;
+    if (payload_block(frame, kWordBytes * word) >= first && payload_block(frame, kWordBytes * word + kWordBytes - 1) <= last) {
+      ++words;
+      unprotected += (g.user & kUserUnprotected) != 0;
     }
-    uncorrectable += (g.user & kUserUncorrectable) != 0;
     ++word;
   }
-  const bool timing = run.freeze > 0 && run.freeze < run.stop_begin && run.stop_begin <= run.flags_taken;
-  check(timing && reference.counters.uncorrectable_rows == 8 && run.counters.uncorrectable_rows == 4 &&
-            stopped_words > 1800 && stopped_unprotected == stopped_words && after_words > 2000 &&
-            after_unprotected == 0 && uncorrectable == 0,
-        "stop between a period-start freeze and the row flags: freeze " + std::to_string(run.freeze) + ", stop " +
-            std::to_string(run.stop_begin) + ", flags " + std::to_string(run.flags_taken) + "; rows counted " +
-            std::to_string(run.counters.uncorrectable_rows) + " (running line " +
-            std::to_string(reference.counters.uncorrectable_rows) + "); blocks 8 to 11: " +
+  return {words, unprotected};
+}
+
+std::string block_list(const std::set<int64_t>& blocks) {
+  std::string s;
+  for (int64_t j : blocks) s += " " + std::to_string(j);
+  return s.empty() ? " none" : s;
+}
+
+// Rows of blocks 8 and 9 in UNCORR_ROWS: four each, when protected
+uint64_t stall_rows(const std::set<int64_t>& unprotected) {
+  return 4 * (!unprotected.count(kGapBlock) + !unprotected.count(kGapBlock + 1));
+}
+
+// At L = 2,900 a block that keeps its four periods freezes at the start of the
+// period of the block five after it, some 350 cycles before its row flags are
+// taken. The line runs at one word a cycle up to word 10 of block 13, so that
+// block 8 keeps its four periods, and is held there. After the hold it carries
+// seven words in eight, so that no word of the blocks from 8 on leaves early (the
+// words before leave early, flagged). A stop that begins after the freeze of block
+// 8 takes its protection and row flags, but its stall rows were counted at the
+// freeze and stay in UNCORR_ROWS.
+struct FreezeStop {
+  RxConfig rc;
+  GapRun run;
+  uint64_t freeze = 0;
+  uint64_t flags_taken = 0;
+  uint64_t stop_begin = 0;
+  bool four_periods = false;
+  bool not_early = false;
+};
+
+FreezeStop run_freeze_stop(int idle_cycles) {
+  HeldLine h;
+  h.rc.latency = 2900;
+  h.seed = "freeze then stop";
+  h.frames = 50;
+  h.valid_after = [](uint64_t c) { return c % 8 != 7; };
+  h.hold_word = block_first_word(kGapBlock + 5) + 10;
+  h.from_word = h.hold_word - 1;
+  h.offset = static_cast<uint64_t>(idle_cycles) + 1;
+  FreezeStop fs;
+  fs.rc = h.rc;
+  fs.run = run_held(h);
+  const std::vector<uint64_t>& a = fs.run.arrivals;
+  const uint64_t first = a[block_first_word(kGapBlock)];
+  fs.freeze = a[block_first_word(kGapBlock + 5)];
+  fs.flags_taken = first + h.rc.latency - h.rc.f_lead;
+  fs.stop_begin = a[h.from_word] + h.rc.t_stop;
+  fs.four_periods = a[block_first_word(kGapBlock + 4)] + h.rc.t_sched <= first + h.rc.latency;
+  fs.not_early = a[block_first_word(kGapBlock) + 2560] >= first + h.rc.latency;
+  return fs;
+}
+
+void test_link_freeze_then_stop() {
+  const FreezeStop reference = run_freeze_stop(0);
+  const FreezeStop fs = run_freeze_stop(400);
+  const RxConfig& rc = fs.rc;
+  const std::set<int64_t> stopped = blocks_stopped(fs.run, rc);
+  std::set<int64_t> lost = stopped;
+  for (int64_t j : blocks_short(fs.run, rc)) lost.insert(j);
+  // Blocks 8 to 13 lose their protection to the stop, which comes while block 13
+  // arrives. Block 13 freezes clean, so block 14 is protected again.
+  const auto [stopped_words, stopped_unprotected] = words_of_blocks(fs.run, kGapBlock, kGapBlock + 5);
+  const auto [after_words, after_unprotected] = words_of_blocks(fs.run, kGapBlock + 6, kGapBlock + 10);
+  uint64_t uncorrectable = 0;
+  for (const ClientOut& g : fs.run.got) uncorrectable += (g.user & kUserUncorrectable) != 0;
+  const bool timing = fs.four_periods && fs.not_early && fs.freeze < fs.stop_begin && fs.stop_begin <= fs.flags_taken;
+  check(timing && !lost.count(kGapBlock - 1) && stopped.count(kGapBlock) && stopped.count(kGapBlock + 5) &&
+            !lost.count(kGapBlock + 6) && reference.run.counters.uncorrectable_rows == 8 &&
+            fs.run.counters.uncorrectable_rows == 4 && stopped_words > 2800 && stopped_unprotected == stopped_words &&
+            after_words > 2000 && after_unprotected == 0 && uncorrectable == 0,
+        "stop between a period-start freeze and the row flags: freeze " + std::to_string(fs.freeze) + ", stop " +
+            std::to_string(fs.stop_begin) + ", flags " + std::to_string(fs.flags_taken) + ", four periods " +
+            std::to_string(fs.four_periods) + ", not early " + std::to_string(fs.not_early) + "; blocks stopped" +
+            block_list(stopped) + "; rows counted " + std::to_string(fs.run.counters.uncorrectable_rows) +
+            " (running line " + std::to_string(reference.run.counters.uncorrectable_rows) + "); blocks 8 to 13: " +
             std::to_string(stopped_unprotected) + " of " + std::to_string(stopped_words) +
-            " words unprotected; blocks 12 to 16: " + std::to_string(after_unprotected) + " of " +
+            " words unprotected; blocks 14 to 18: " + std::to_string(after_unprotected) + " of " +
             std::to_string(after_words) + "; " + std::to_string(uncorrectable) + " words flagged uncorrectable");
 }
 
 void test_link_line_stop() {
   const RxConfig rc = staircase_config();
-  auto block_of = [](int frame, int byte) {
-    const int row = byte / (kInfoBytes - kOhBytes);
-    const int slot = (8 * (kOhBytes + byte % (kInfoBytes - kOhBytes))) / kSlotInfoBits;
-    return static_cast<int64_t>((kSlotsPerFrame * frame + kSlotsPerRow * row + slot) / kBlockSize);
-  };
-  const GapRun reference = run_with_gap(0);
+  const GapRun reference = run_held(HeldLine{});
 
   // Blocks 8 and 9 carry the stall rows, and with the line running all are protected
   uint64_t ref_uncorrectable = 0;
   for (const ClientOut& c : reference.got) ref_uncorrectable += (c.user & kUserUncorrectable) != 0;
-  check(reference.counters.uncorrectable_rows == 8 && ref_uncorrectable > 0 && reference.first_frame >= 0,
+  check(reference.counters.uncorrectable_rows == 8 && ref_uncorrectable > 0 && reference.first_frame >= 0 &&
+            blocks_short(reference, rc).empty(),
         "line stop reference: " + std::to_string(reference.counters.uncorrectable_rows) + " rows counted, " +
-            std::to_string(ref_uncorrectable) + " words flagged uncorrectable");
+            std::to_string(ref_uncorrectable) + " words flagged uncorrectable, blocks short of four periods" +
+            block_list(blocks_short(reference, rc)));
 
+  // The idle cycles also stretch the four periods of blocks 5 to 8 past L - T_SCHED
   for (int idle : {rc.t_stop - 1, rc.t_stop, 400}) {
-    const GapRun run = run_with_gap(idle);
-    const std::vector<int64_t> hit = blocks_stopped(run, rc);
+    HeldLine h;
+    h.hold_word = block_first_word(kGapBlock) + 101;
+    h.from_word = h.hold_word - 1;
+    h.offset = static_cast<uint64_t>(idle) + 1;
+    const GapRun run = run_held(h);
+    const std::set<int64_t> hit = blocks_stopped(run, rc);
+    const std::set<int64_t> short_blocks = blocks_short(run, rc);
+    std::set<int64_t> lost = hit;
+    lost.insert(short_blocks.begin(), short_blocks.end());
     // Block 8 cannot settle, block 9 follows it and has the stall columns, so block
     // 10 is the first that freezes clean and block 11 the first protected one
-    std::set<int64_t> unprotected(hit.begin(), hit.end());
-    if (!hit.empty()) {
-      unprotected.insert(kGapBlock + 1);
-      unprotected.insert(kGapBlock + 2);
-    }
-    const std::string name = "line idle for " + std::to_string(idle) + " cycles in block 8";
-    bool same_length = run.got.size() == reference.got.size() && run.first_frame == reference.first_frame;
-    uint64_t data_differ = 0, flags_differ = 0, in_stop = 0, after = 0, after_unprotected = 0, uncorrectable = 0;
-    std::string first_differ;
-    int frame = reference.first_frame - 1, word = 0;
-    for (size_t i = 0; same_length && i < run.got.size(); ++i) {
-      const ClientOut& g = run.got[i];
-      const ClientOut& e = reference.got[i];
-      if (g.user & kUserFrameStart) {
-        ++frame;
-        word = 0;
-      }
-      const int64_t low = block_of(frame, kWordBytes * word);
-      const int64_t high = block_of(frame, kWordBytes * word + kWordBytes - 1);
-      bool touched = false;
-      for (int64_t j = low; j <= high; ++j) touched |= unprotected.count(j) != 0;
-      const uint8_t expected = touched ? static_cast<uint8_t>((e.user & ~kUserUncorrectable) | kUserUnprotected) : e.user;
-      data_differ += g.data != e.data;
-      if (g.user != expected) {
-        if (!flags_differ)
-          first_differ = ", first at frame " + std::to_string(frame) + " word " + std::to_string(word) + " tuser " +
-                         std::to_string(g.user) + " expected " + std::to_string(expected);
-        ++flags_differ;
-      }
-      in_stop += touched;
-      if (low > kGapBlock + 2 && high <= kGapBlock + 6) {
-        ++after;
-        after_unprotected += (g.user & kUserUnprotected) != 0;
-      }
-      uncorrectable += (g.user & kUserUncorrectable) != 0;
-      ++word;
-    }
-    std::string blocks;
-    for (int64_t j : hit) blocks += " " + std::to_string(j);
+    const std::set<int64_t> unprotected = unprotected_chain(lost, kGapBlock - 5, kGapBlock + 6);
+    const FlagCompare cmp = compare_flags(run, reference, unprotected);
+    const auto [after, after_unprotected] = words_of_blocks(run, kGapBlock + 3, kGapBlock + 6);
     const bool stopped = idle >= rc.t_stop;
-    const bool hit_ok = stopped ? hit.size() >= 4 && unprotected.count(kGapBlock) && !unprotected.count(kGapBlock - 6)
-                                : hit.empty();
-    const uint64_t rows = stopped ? 0 : 8;
-    check(same_length && hit_ok && data_differ == 0 && flags_differ == 0 && run.counters.uncorrectable_rows == rows &&
-              (stopped ? uncorrectable == 0 && in_stop > 2000 : uncorrectable == ref_uncorrectable) && after > 1000 &&
-              after_unprotected == 0,
-          name + ": blocks stopped" + (blocks.empty() ? " none" : blocks) + ", " + std::to_string(in_stop) +
-              " words expected unprotected, " + std::to_string(flags_differ) + " flags and " +
-              std::to_string(data_differ) + " data differ from the expectation" + first_differ + ", rows counted " +
+    const bool hit_ok = stopped ? hit.size() >= 4 && hit.count(kGapBlock) : hit.empty();
+    const bool short_ok = short_blocks == std::set<int64_t>{kGapBlock - 3, kGapBlock - 2, kGapBlock - 1, kGapBlock};
+    check(cmp.same_length && hit_ok && short_ok && !lost.count(kGapBlock - 6) && cmp.data_differ == 0 &&
+              cmp.flags_differ == 0 && run.counters.uncorrectable_rows == stall_rows(unprotected) &&
+              cmp.uncorrectable == 0 && cmp.touched > 2000 && after > 1000 && after_unprotected == 0,
+          "line idle for " + std::to_string(idle) + " cycles in block 8: blocks stopped" + block_list(hit) +
+              ", short of four periods" + block_list(short_blocks) + ", " + std::to_string(cmp.touched) +
+              " words expected unprotected, " + std::to_string(cmp.flags_differ) + " flags and " +
+              std::to_string(cmp.data_differ) + " data differ from the expectation" + cmp.first_differ +
+              ", rows counted " + std::to_string(run.counters.uncorrectable_rows) + ", " +
+              std::to_string(after_unprotected) + " of " + std::to_string(after) +
+              " words of blocks 11 to 14 unprotected");
+  }
+}
+
+// Short decoding. A block that completes after s + C_WAIT of the period in which
+// it is newest, or whose fourth period starts too late, is not protected. With
+// the stall rows of block 8 the chain then waits for block 10 to freeze clean.
+void test_link_short_decoding() {
+  // At three valid words in four and L = 3,350 four periods leave about 140
+  // cycles to spare, so a late block 8 costs only its own set
+  HeldLine slow;
+  slow.rc.latency = 3350;
+  slow.seed = "short decoding";
+  slow.valid = [](uint64_t c) { return c % 4 != 3; };
+  const GapRun slow_reference = run_held(slow);
+  const int complete_word = block_last_word(kGapBlock);
+  const int next_start = block_first_word(kGapBlock + 1);
+  check(complete_word > next_start && blocks_short(slow_reference, slow.rc).empty() &&
+            slow_reference.counters.uncorrectable_rows == 8,
+        "short decoding reference: block 8 completes at line word " + std::to_string(complete_word) +
+            ", after the first word of block 9 (" + std::to_string(next_start) + "), blocks short" +
+            block_list(blocks_short(slow_reference, slow.rc)) + ", rows counted " +
+            std::to_string(slow_reference.counters.uncorrectable_rows));
+
+  struct Case {
+    std::string name;
+    HeldLine line;
+    const GapRun* reference;
+    std::set<int64_t> expect_short;
+    uint64_t complete_at = 0;  // cycles after the start of block 9, or 0 to leave it free
+  };
+  std::vector<Case> cases;
+  for (int late : {slow.rc.c_wait, slow.rc.c_wait + 2}) {
+    Case c{"block 8 complete at s + " + std::to_string(late), slow, &slow_reference, {}};
+    c.line.hold_word = complete_word;
+    c.line.from_word = next_start;
+    c.line.offset = static_cast<uint64_t>(late);
+    c.complete_at = static_cast<uint64_t>(late);
+    if (late > slow.rc.c_wait) c.expect_short = {kGapBlock};
+    cases.push_back(c);
+  }
+
+  // At one word a cycle and the default L, 100 idle cycles while block 11 arrives
+  // start the period of block 12 too late for blocks 8 to 11
+  const GapRun full_reference = run_held(HeldLine{});
+  {
+    Case c{"100 idle cycles in block 11", HeldLine{}, &full_reference,
+           {kGapBlock, kGapBlock + 1, kGapBlock + 2, kGapBlock + 3}};
+    c.line.hold_word = block_first_word(kGapBlock + 3) + 100;
+    c.line.from_word = c.line.hold_word - 1;
+    c.line.offset = 101;
+    cases.push_back(c);
+  }
+
+  for (const Case& c : cases) {
+    const GapRun run = run_held(c.line);
+    const std::set<int64_t> short_blocks = blocks_short(run, c.line.rc);
+    const std::set<int64_t> unprotected = unprotected_chain(short_blocks, kGapBlock - 5, kGapBlock + 8);
+    const FlagCompare cmp = compare_flags(run, *c.reference, unprotected);
+    const int64_t next_protected = unprotected.empty() ? kGapBlock : *unprotected.rbegin() + 1;
+    const auto [after, after_unprotected] = words_of_blocks(run, next_protected, next_protected + 2);
+    const bool timing = c.complete_at == 0 || run.arrivals[static_cast<size_t>(complete_word)] ==
+                                                  block_arrival(run, kGapBlock + 1) + c.complete_at;
+    check(timing && cmp.same_length && short_blocks == c.expect_short && blocks_stopped(run, c.line.rc).empty() &&
+              cmp.data_differ == 0 && cmp.flags_differ == 0 &&
+              run.counters.uncorrectable_rows == stall_rows(unprotected) &&
+              (unprotected.empty() || cmp.touched > 1000) && after > 1000 && after_unprotected == 0,
+          "short decoding, " + c.name + ": blocks short" + block_list(short_blocks) + ", unprotected" +
+              block_list(unprotected) + ", " + std::to_string(cmp.touched) + " words expected unprotected, " +
+              std::to_string(cmp.flags_differ) + " flags and " + std::to_string(cmp.data_differ) +
+              " data differ from the expectation" + cmp.first_differ + ", rows counted " +
               std::to_string(run.counters.uncorrectable_rows) + ", " + std::to_string(after_unprotected) + " of " +
-              std::to_string(after) + " words of blocks 11 to 14 unprotected");
+              std::to_string(after) + " words of blocks " + std::to_string(next_protected) + " to " +
+              std::to_string(next_protected + 2) + " unprotected");
   }
 }
 
@@ -2236,6 +2387,7 @@ int main() {
   test_link_stop_and_overflow();
   test_link_line_stop();
   test_link_freeze_then_stop();
+  test_link_short_decoding();
   test_link_modes();
   test_lane_markers();
   test_deskew();
