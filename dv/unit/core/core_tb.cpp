@@ -35,7 +35,7 @@ constexpr int kTSched = 496;
 constexpr int kTIssue = 432;
 constexpr int kCWait = 96;
 constexpr int kCLate = 64;
-constexpr int kGMax = 320;
+constexpr int kGMax = 384;
 constexpr int kFLead = 6;
 constexpr int kTStop = 256;
 constexpr int kTags = 8;
@@ -168,6 +168,7 @@ struct CaseResult {
   int full_late_periods = 0;  // live set k after C_LATE, P of 1 or 2
   int early_loads = 0;
   int stopped_blocks = 0;       // decoded blocks left unprotected by a line stop
+  int short_blocks = 0;         // decoded blocks short of four live periods, not stopped
   int revokes = 0;
   int restored_blocks = 0;      // protected blocks that arrived after a line stop
   uint64_t stream_stopped = 0;  // stopped cycles before the end of the stream
@@ -232,6 +233,7 @@ class CoreBench {
     bool flagged_protected = false;
     bool clean = false;
     bool revoked = false;
+    uint8_t live_periods = 0;  // bit d: its set was live in the period with the block at d
   };
 
   struct Period {
@@ -632,6 +634,12 @@ void CoreBench::execute_period(Period& p) {
   if (wc.one_pass_fewer) ++(wc.passes >= 3 ? result_.short_periods : result_.full_late_periods);
   window_->set_config(wc);
   const dsn::PeriodStats st = window_->run_period(k, newest_live);
+  for (int d = 0; d < 4; ++d) {
+    auto live = blocks_.find(k - d);
+    if (live == blocks_.end() || !live->second.in_model || !live->second.is_protected || live->second.frozen) continue;
+    if (d == 0 && !newest_live) continue;
+    live->second.live_periods |= static_cast<uint8_t>(1u << d);
+  }
   p.budget_hit = st.budget_hit;
   if (p.at_edge && st.budget_hit) ++result_.edge_budget_periods;
   result_.totals.groups_issued += st.groups_issued;
@@ -822,21 +830,24 @@ void CoreBench::take_flags() {
     return;
   }
   // A decoded block is protected after a chain start or a settled block, unless the line
-  // stopped between its first word and now (or its flag-taking cycle, if that came first)
+  // stopped between its first word and now (or its flag-taking cycle, if that came first),
+  // or its set was not live at d = 0, 1, 2 and 3
   const std::vector<uint8_t> state = b.flags_known ? b.expected_flags : window_->nonzero_components(blk);
   bool clean = true;
   for (uint8_t f : state) clean &= f == 0;
   auto previous = blocks_.find(blk - 1);
   const bool after_settled = blk == chain_block_ || (previous != blocks_.end() && previous->second.settled);
   const bool stopped = stopped_between(b.first_cycle, take_cycle(b));
-  const bool expect_protected = b.is_protected && after_settled && !stopped;
+  const bool four_periods = b.live_periods == 0xf;
+  const bool expect_protected = b.is_protected && after_settled && !stopped && four_periods;
   b.clean = b.is_protected && clean;
   b.settled = expect_protected || b.clean;
   if (b.is_protected && after_settled && stopped) ++result_.stopped_blocks;
+  if (b.is_protected && !stopped && !four_periods) ++result_.short_blocks;
   if (expect_protected && last_stopped_ != kNever && b.first_cycle > last_stopped_) ++result_.restored_blocks;
   if (prot != expect_protected) {
     fail("block " + std::to_string(blk) + (prot ? " flagged protected" : " flagged unprotected") +
-         (stopped ? " after a line stop" : ""));
+         (stopped ? " after a line stop" : !four_periods ? " short of four live periods" : ""));
     return;
   }
   if (!prot) return;
@@ -1181,13 +1192,13 @@ int main(int argc, char** argv) {
   {
     // A stall pattern keeps B_3 row 300 stuck, so its bit in column 77 is still wrong when B_3
     // freezes (L = 1800 freezes it at the period of set 5). Set 5 then clears two bits of set 4
-    // component 77, which is left with one bit in frozen B_3 and one in B_4.
+    // component 77, which is left with one bit in frozen B_3 and one in B_4. At this L no block
+    // keeps its four periods, so none is protected and no row is flagged.
     CaseConfig c;
     c.name = "decode with flips in a frozen and a live block";
     c.blocks = 10;
     c.latency = 1800;
     c.expect_veto_frozen = true;
-    c.expect_flags = true;
     c.errors = [](int64_t b, BitMatrix& m, dsn::Xoshiro256&) {
       if (b == 3) {
         for (int row : {300, 310, 320, 330})
@@ -1428,15 +1439,15 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
   {
-    // At L = 2000 a block freezes at the third period start after its own, about 470 cycles
-    // before its flag-taking cycle, so a stop 256 cycles after the start word of B_6 takes
-    // back the flags that B_3 got at that period start
+    // At L = 2900 a block that keeps its four periods freezes at the fifth period start after
+    // its own, about 350 cycles before its flag-taking cycle, so a stop 256 cycles after the
+    // start word of B_8 takes back the flags that B_3 got at that period start
     CaseConfig c;
     c.name = "line stop after flags went out at a freeze";
     c.blocks = 14;
     c.seed = 38;
-    c.latency = 2000;
-    c.gap_after_start = 6;
+    c.latency = 2900;
+    c.gap_after_start = 8;
     c.gap_cycles = 400;
     c.expect_stop_recovery = true;
     c.min_revokes = 1;
@@ -1449,8 +1460,8 @@ int main(int argc, char** argv) {
     CaseConfig c;
     c.name = "line stop after flagged rows went out at a freeze";
     c.blocks = 12;
-    c.latency = 2000;
-    c.gap_after_start = 6;
+    c.latency = 2900;
+    c.gap_after_start = 8;
     c.gap_cycles = 400;
     c.expect_flags = true;
     c.min_revokes = 1;
@@ -1462,7 +1473,8 @@ int main(int argc, char** argv) {
     cases.push_back(c);
   }
   {
-    // One quiet cycle short of a stop, which must leave every block as it was
+    // One quiet cycle short of a stop. No block loses its protection to a stop, but the gap
+    // stretches the four periods of the blocks around it, which lose it for that.
     CaseConfig c;
     c.name = "line gap of T_STOP - 1 cycles";
     c.blocks = 12;
@@ -1475,11 +1487,12 @@ int main(int argc, char** argv) {
   }
 
   // The stream starts in frame 3, as after a lock, so B_2 is the first whole block and is not
-  // decoded. At 4.5e-3 nearly every component of a live set is nonzero at the period start,
-  // so from the period of set 6 on every period reaches G_MAX. The word that completes set k
-  // is held back to s + C_WAIT + 1, where set k is not live, or to s + C_WAIT, where it is
-  // live and the period runs P - 1 passes. L = 3000 keeps four periods a block at the longer
-  // periods.
+  // decoded. At 4.5e-3 nearly every component of a live set is nonzero at the period start.
+  // The word that completes set k is held back to s + C_WAIT + 1, where set k is not live, or
+  // to s + C_WAIT, where it is live and the period runs P - 1 passes. Either way a period
+  // counts at most 384 groups, four passes over three sets or three over four, so G_MAX must
+  // not end it. L = 3000 keeps four periods a block at the longer periods, so only a block
+  // held past C_WAIT loses its protection, for want of its period at d = 0.
   for (const int newest_at : {kCWait + 1, kCWait})
     for (const int dec_cfg : {0x24, 0x14, 0x34}) {
       CaseConfig c;
@@ -1495,7 +1508,6 @@ int main(int argc, char** argv) {
       c.latency = 3000;
       c.ready_rate = 0.9;
       c.newest_at = newest_at;
-      c.expect_budget = true;
       c.expect_late_newest = newest_at > kCWait;
       c.expect_short_period = newest_at == kCWait;
       c.errors = [](int64_t, BitMatrix& m, dsn::Xoshiro256& rng) { bsc(m, 4.5e-3, rng); };
@@ -1551,9 +1563,14 @@ int main(int argc, char** argv) {
       r.pass = false;
       r.why = "longest quiet run in the stream " + std::to_string(r.stream_quiet_peak) + " cycles";
     }
-    if (r.pass && c.newest_at >= 0 && r.edge_budget_periods == 0) {
+    if (r.pass && c.newest_at >= 0 && (r.edge_periods == 0 || r.edge_budget_periods != 0)) {
       r.pass = false;
-      r.why = "no period that counted G_MAX groups had its newest block at s + " + std::to_string(c.newest_at);
+      r.why = std::to_string(r.edge_budget_periods) + " of " + std::to_string(r.edge_periods) +
+              " periods with the newest block at s + " + std::to_string(c.newest_at) + " counted G_MAX groups";
+    }
+    if (r.pass && c.newest_at > kCWait && r.short_blocks == 0) {
+      r.pass = false;
+      r.why = "no block lost its protection for want of four live periods";
     }
     if (r.pass && c.expect_flags && r.flagged_rows == 0) {
       r.pass = false;
@@ -1570,8 +1587,9 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(r.flips), static_cast<int>(r.flagged_rows), r.totals.veto_frozen,
                 r.totals.veto_crossing, r.totals.veto_status, r.totals.groups_issued, 100.0 * gated, r.near_peak,
                 r.arriving_peak, r.router_peak, r.latest_issue, seconds);
-    std::printf("      line stops: %d blocks unprotected, %d revokes, %d protected after a stop in the stream\n",
-                r.stopped_blocks, r.revokes, r.restored_blocks);
+    std::printf("      line stops: %d blocks unprotected, %d revokes, %d protected after a stop in the stream; "
+                "%d blocks short of four live periods\n",
+                r.stopped_blocks, r.revokes, r.restored_blocks, r.short_blocks);
     if (c.newest_at >= 0)
       std::printf("      newest block at s+%d in %d periods, %d of them with G_MAX groups counted\n", c.newest_at,
                   r.edge_periods, r.edge_budget_periods);
