@@ -230,6 +230,8 @@ void test_lof_half_decoded_window(Result& r, const RunOptions& o) {
 
 constexpr uint64_t kStopCycles = 256;  // T_STOP
 constexpr uint64_t kFlagLead = 6;      // F_LEAD
+constexpr uint64_t kSchedCycles = 496;  // T_SCHED
+constexpr uint64_t kNewestWait = 96;    // C_WAIT
 
 struct RowSpan {
   uint64_t first;
@@ -243,13 +245,28 @@ uint64_t freeze_cycle(const Bench& b, int64_t block, uint64_t latency) {
     const uint64_t bit = stream_bit(b, k + 1, 0, 0);
     if (!b.line.has_arrived(bit)) return UINT64_MAX;
     const uint64_t start = b.line.arrival_of_bit(bit);
-    if (k >= block + 4 || departure < start + 496) return start;
+    if (k >= block + 4 || departure < start + kSchedCycles) return start;
   }
 }
 
 // Cycle in which the row flags of `block` are taken, F_LEAD before its first word leaves
 uint64_t flags_cycle(const Bench& b, int64_t block) {
   return b.line.arrival_of_bit(stream_bit(b, block, 0, 0)) + b.latency - kFlagLead;
+}
+
+// Whether the set of `block` is live at d = 0, 1, 2 and 3, from the arrivals: the
+// block completes by s + C_WAIT of the period that the next block starts, and its
+// first word departs no earlier than s + T_SCHED of the period that the fourth block
+// after it starts. A fourth period that has not started when asked counts as missed,
+// so it is asked once the line has run well past the block or has stopped for good.
+bool keeps_four_periods(const Bench& b, int64_t block) {
+  const uint64_t fourth = stream_bit(b, block + 4, 0, 0);
+  if (!b.line.has_arrived(fourth)) return false;
+  const uint64_t first = b.line.arrival_of_bit(stream_bit(b, block, 0, 0));
+  const uint64_t next = b.line.arrival_of_bit(stream_bit(b, block + 1, 0, 0));
+  const uint64_t complete =
+      b.line.arrival_of_bit(stream_bit(b, block, dsn::kBlockSize - 1, dsn::kBlockSize - 1));
+  return complete <= next + kNewestWait && first + b.latency >= b.line.arrival_of_bit(fourth) + kSchedCycles;
 }
 
 // Staircase block that holds bit `bit` of transmit frame `frame`
@@ -265,6 +282,8 @@ struct BlockProtection {
   std::vector<bool> is_protected;  // by block, from block 0
   int64_t first_whole = 0;
   int64_t first_protected = -1;
+  int64_t decoded = 0;       // decoded blocks that no line stop reaches
+  int64_t short_blocks = 0;  // of them, blocks short of four periods
   uint64_t stop_begin = UINT64_MAX;  // the last line stop
   uint64_t margin = UINT64_MAX;      // cycles from there to the nearest taking of row flags
 };
@@ -311,12 +330,15 @@ BlockProtection block_protection(Result& r, const Bench& b, uint64_t lock_frame,
     const bool decoded = whole && b.line.arrival_of_bit(last_bit) < taken && previous_whole;
     bool stopped = false;
     for (const auto& stop : stops) stopped |= stop.first <= taken && stop.second >= first;
-    if (decoded && !stopped && previous_settled < 0 && !open) {
+    const bool four_periods = keeps_four_periods(b, block);
+    p.decoded += decoded && !stopped;
+    p.short_blocks += decoded && !stopped && !four_periods;
+    if (decoded && !stopped && four_periods && previous_settled < 0 && !open) {
       open = true;
       r.fail("the protection of block %lld depends on a decode result of block %lld, which the line errors "
              "leave open", static_cast<long long>(block), static_cast<long long>(block - 1));
     }
-    const bool protects = decoded && !stopped && previous_settled == 1;
+    const bool protects = decoded && !stopped && four_periods && previous_settled == 1;
     if (p.stop_begin != UINT64_MAX)
       p.margin = std::min(p.margin, taken > p.stop_begin ? taken - p.stop_begin : p.stop_begin - taken);
     p.is_protected.push_back(protects);
@@ -401,9 +423,12 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
 
   // Every word of a stall row must be flagged, also those that leave before the freeze
   const int64_t stall_blocks[] = {stalls[0].block, stalls[1].block};
-  uint64_t in_rows = 0;
-  uint64_t in_rows_flagged = 0;
-  std::vector<std::pair<uint64_t, int64_t>> departures;  // cycle and block of every stall-row word
+  struct StallWord {
+    uint64_t departure;
+    int64_t block;
+    uint8_t user;
+  };
+  std::vector<StallWord> stall_words;
   struct Delivered {
     uint64_t frame;
     int index;
@@ -414,38 +439,43 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
     delivered.push_back({place.frame_word / kFrame, place.index, (out.user & dsn::kUserUnprotected) != 0});
     for (size_t i = 0; i < rows.size(); ++i) {
       if (!payload_overlaps(b.line, place, rows[i].first, rows[i].last)) continue;
-      ++in_rows;
-      in_rows_flagged += (out.user & dsn::kUserUncorrectable) != 0;
-      departures.emplace_back(out.cycle - b.d_rx, stall_blocks[i / 4]);
+      stall_words.push_back({out.cycle - b.d_rx, stall_blocks[i / 4], out.user});
       break;
     }
   };
   run_frames(b, 40);
   uint64_t before_freeze = 0;
-  for (const auto& departure : departures) {
-    before_freeze += departure.first < freeze_cycle(b, departure.second, b.latency);
-  }
+  for (const StallWord& word : stall_words) before_freeze += word.departure < freeze_cycle(b, word.block, b.latency);
   // The drain stops the line at once
   const uint64_t words_before_stop = b.line.words_out();
   finish_loop(r, b, false);
-  r.note("stall rows: %llu words, %llu flagged uncorrectable, %llu of them left before their block froze; "
-         "UNCORR_ROWS in the model %llu",
-         static_cast<unsigned long long>(in_rows), static_cast<unsigned long long>(in_rows_flagged),
-         static_cast<unsigned long long>(before_freeze),
-         static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
-  r.check(in_rows >= 8, "only %llu words in the stall rows", static_cast<unsigned long long>(in_rows));
-  r.check(in_rows_flagged == in_rows, "%llu of %llu stall-row words not flagged",
-          static_cast<unsigned long long>(in_rows - in_rows_flagged), static_cast<unsigned long long>(in_rows));
-  // At the default L every block freezes about 250 cycles before its first word leaves
-  r.check(before_freeze > 0 || latency == 2541, "no stall-row word left before its block froze, so that case was "
-          "not tested");
-  r.check(b.model->counters().uncorrectable_rows >= 8 + 20, "model flagged only %llu rows",
-          static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
 
-  // Unprotected words by the chain rule after the lock and the line-stop rule
+  // Unprotected words by the chain rule after the lock, the four periods and the line-stop rule
   r.check(b.line.bits_flipped() == injected, "%llu line bits flipped, %llu injected",
           static_cast<unsigned long long>(b.line.bits_flipped()), static_cast<unsigned long long>(injected));
   const BlockProtection p = block_protection(r, b, kLockFrame, errored, words_before_stop);
+
+  // A stall row carries its row flag in a protected block and the unprotected flag in any other
+  uint64_t in_rows_flagged = 0;
+  bool stalls_protected = true;
+  for (const int64_t block : stall_blocks)
+    stalls_protected &= block < static_cast<int64_t>(p.is_protected.size()) && p.is_protected[block];
+  for (const StallWord& word : stall_words) {
+    const bool is_protected = word.block < static_cast<int64_t>(p.is_protected.size()) && p.is_protected[word.block];
+    in_rows_flagged += (word.user & (is_protected ? dsn::kUserUncorrectable : dsn::kUserUnprotected)) != 0;
+  }
+  r.note("stall rows: %llu words, %llu flagged as their protection asks, %llu of them left before their block "
+         "froze; stall blocks %s; UNCORR_ROWS in the model %llu",
+         static_cast<unsigned long long>(stall_words.size()), static_cast<unsigned long long>(in_rows_flagged),
+         static_cast<unsigned long long>(before_freeze), stalls_protected ? "protected" : "not both protected",
+         static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  r.check(stall_words.size() >= 8, "only %zu words in the stall rows", stall_words.size());
+  r.check(in_rows_flagged == stall_words.size(), "%llu of %zu stall-row words not flagged",
+          static_cast<unsigned long long>(stall_words.size() - in_rows_flagged), stall_words.size());
+  // At the default L every block freezes about 250 cycles before its first word leaves
+  r.check(before_freeze > 0 || latency == 2541, "no stall-row word left before its block froze, so that case was "
+          "not tested");
+
   std::string lock_blocks;
   std::string stop_blocks;
   for (size_t block = 0; block < p.is_protected.size(); ++block) {
@@ -463,20 +493,37 @@ void row_flags_gapped(Result& r, const RunOptions& o, uint32_t latency) {
     extra += block < 0 && word.unprotected;
   }
   r.note("lock in frame %llu, first whole block %lld, first protected block %lld, line stopped from cycle %llu; "
-         "blocks not protected:%s at the lock and%s at the stop; %llu words expected unprotected (%llu at the lock), "
-         "%llu flagged, of %zu delivered; row flags taken %llu cycles or more from the stop",
+         "blocks not protected:%s at the lock and%s at the stop; %lld of %lld decoded blocks before the stop short "
+         "of four periods; %llu words expected unprotected (%llu at the lock), %llu flagged, of %zu delivered; row flags "
+         "taken %llu cycles or more from the stop",
          static_cast<unsigned long long>(kLockFrame), static_cast<long long>(p.first_whole),
          static_cast<long long>(p.first_protected), static_cast<unsigned long long>(p.stop_begin),
          lock_blocks.c_str(), stop_blocks.empty() ? " none" : stop_blocks.c_str(),
+         static_cast<long long>(p.short_blocks), static_cast<long long>(p.decoded),
          static_cast<unsigned long long>(expected), static_cast<unsigned long long>(expected_at_lock),
          static_cast<unsigned long long>(flagged), delivered.size(), static_cast<unsigned long long>(p.margin));
   r.check(!delivered.empty() && delivered.front().frame == kLockFrame && delivered.front().index == 0,
           "the first client word is not payload word 0 of frame %llu", static_cast<unsigned long long>(kLockFrame));
   r.check(delivered.size() == b.rx.matched() + b.rx.mismatched(), "%zu client words placed, %llu delivered",
           delivered.size(), static_cast<unsigned long long>(b.rx.matched() + b.rx.mismatched()));
-  r.check(p.first_protected > p.first_whole && !stop_blocks.empty() && expected_at_lock > 0 &&
-              expected > expected_at_lock,
-          "the rule leaves no unprotected block at the lock or at the stop, so the flag was not tested there");
+  if (latency == 2541) {
+    // Two valid words in three stretch every period to about 762 cycles, so at the
+    // default L no block keeps its four periods and none is protected
+    r.check(p.decoded >= 10 && p.short_blocks == p.decoded && p.first_protected < 0 && expected == delivered.size(),
+            "%lld of %lld decoded blocks short of four periods, first protected block %lld, %llu of %zu words "
+            "expected unprotected", static_cast<long long>(p.short_blocks), static_cast<long long>(p.decoded),
+            static_cast<long long>(p.first_protected), static_cast<unsigned long long>(expected), delivered.size());
+    r.check(b.model->counters().uncorrectable_rows == 0, "model flagged %llu rows in blocks that are not protected",
+            static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  } else {
+    r.check(p.short_blocks == 0 && stalls_protected, "%lld decoded blocks short of four periods, stall blocks %s",
+            static_cast<long long>(p.short_blocks), stalls_protected ? "protected" : "not both protected");
+    r.check(p.first_protected > p.first_whole && !stop_blocks.empty() && expected_at_lock > 0 &&
+                expected > expected_at_lock,
+            "the rule leaves no unprotected block at the lock or at the stop, so the flag was not tested there");
+    r.check(b.model->counters().uncorrectable_rows >= 8 + 20, "model flagged only %llu rows",
+            static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  }
   r.check(missing == 0 && extra == 0,
           "%llu words flagged unprotected that the rule leaves protected and %llu words that it leaves unprotected "
           "not flagged (%llu expected, %llu flagged)",
@@ -509,7 +556,9 @@ BlockSpan payload_blocks(const PayloadPlace& place) {
 
 // The line stops for `idle` cycles in the middle of a block, after the warm-up. Every
 // block whose flags are taken while the line is stopped must leave unprotected, and
-// after the stop protection must return; a gap below T_STOP must change nothing.
+// after the stop protection must return. The idle cycles also stretch the periods,
+// so a gap below T_STOP still takes the protection of the blocks that lose their
+// fourth period, and of none before them.
 void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
   Bench b(r, o, 130 * kFrame * 4);
   loop_start(b, 4.5e-3);
@@ -544,12 +593,15 @@ void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
   run_frames(b, 44);
 
   // Blocks whose flags are taken from the first stopped cycle to the arrival that
-  // ends the stop, which is not stopped itself
+  // ends the stop, which is not stopped itself, and blocks short of four periods
   const bool stopped = next - last - 1 >= kStopCycles;
   const uint64_t stop_begin = last + kStopCycles;
   std::vector<int64_t> hit;
+  std::vector<int64_t> short_blocks;
   bool on_edge = false;
-  for (int64_t j = block - 8; stopped && j <= block + 2; ++j) {
+  for (int64_t j = block - 8; j <= block + 2; ++j) {
+    if (!keeps_four_periods(b, j)) short_blocks.push_back(j);
+    if (!stopped) continue;
     const uint64_t first = b.line.arrival_of_bit(stream_bit(b, j, 0, 0));
     const uint64_t taken = flags_cycle(b, j);
     on_edge |= taken == stop_begin || first == next;
@@ -557,7 +609,12 @@ void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
   }
   r.check(!on_edge, "a block takes its flags in the first stopped cycle or arrives as the stop ends, "
           "so the test sits on an edge that it does not mean to test");
-  const int64_t last_hit = hit.empty() ? block : hit.back();
+  std::vector<int64_t> lost = hit;
+  lost.insert(lost.end(), short_blocks.begin(), short_blocks.end());
+  std::sort(lost.begin(), lost.end());
+  lost.erase(std::unique(lost.begin(), lost.end()), lost.end());
+  const int64_t first_lost = lost.empty() ? block : lost.front();
+  const int64_t last_hit = lost.empty() ? block : lost.back();
 
   finish_loop(r, b, false);
   note_tally(r, tally);
@@ -569,12 +626,12 @@ void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
   for (const Seen& word : seen) {
     const bool unprotected = word.user & dsn::kUserUnprotected;
     bool in_hit = false;
-    for (int64_t j : hit) in_hit |= word.span.low <= j && word.span.high >= j;
+    for (int64_t j : lost) in_hit |= word.span.low <= j && word.span.high >= j;
     if (in_hit) {
       ++hit_words;
       hit_unprotected += unprotected;
     }
-    if (word.span.low >= block - 6 && word.span.high <= block + 6) {
+    if (word.span.low >= block - 8 && word.span.high < first_lost) {
       ++near_words;
       near_unprotected += unprotected;
     }
@@ -587,12 +644,17 @@ void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
 
   std::string blocks;
   for (int64_t j : hit) blocks += " " + std::to_string(j);
+  std::string shortened;
+  for (int64_t j : short_blocks) shortened += " " + std::to_string(j);
   r.note("line idle %llu cycles from cycle %llu in block %lld; blocks whose flags were taken while stopped:%s; "
-         "%llu of their %llu words unprotected; first protected block after them %lld; "
+         "blocks short of four periods:%s; %llu of their %llu words unprotected; %llu of %llu words of the blocks "
+         "before them unprotected; first protected block after them %lld; "
          "%llu of %llu words of blocks %lld to %lld unprotected; UNCORR_ROWS in the model %llu",
          static_cast<unsigned long long>(next - last - 1), static_cast<unsigned long long>(last + 1),
          static_cast<long long>(block), blocks.empty() ? " none" : blocks.c_str(),
-         static_cast<unsigned long long>(hit_unprotected), static_cast<unsigned long long>(hit_words),
+         shortened.empty() ? " none" : shortened.c_str(), static_cast<unsigned long long>(hit_unprotected),
+         static_cast<unsigned long long>(hit_words), static_cast<unsigned long long>(near_unprotected),
+         static_cast<unsigned long long>(near_words),
          static_cast<long long>(first_protected), static_cast<unsigned long long>(after_unprotected),
          static_cast<unsigned long long>(after_words), static_cast<long long>(last_hit + 6),
          static_cast<long long>(last_hit + 14), static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
@@ -604,15 +666,17 @@ void line_stop_short(Result& r, const RunOptions& o, uint64_t idle) {
   if (stopped) {
     r.check(hit.size() >= 4 && std::find(hit.begin(), hit.end(), block) != hit.end(),
             "only %zu blocks take their flags during the stop", hit.size());
-    r.check(hit_words > 3 * 2 * dsn::kPayloadWords && hit_unprotected == hit_words,
-            "%llu of %llu words of the blocks whose flags were taken during the stop left protected",
-            static_cast<unsigned long long>(hit_words - hit_unprotected), static_cast<unsigned long long>(hit_words));
   } else {
     r.check(hit.empty(), "the line stopped");
-    r.check(near_words > 10 * 2 * dsn::kPayloadWords && near_unprotected == 0,
-            "%llu of %llu words of the blocks around a gap below T_STOP left unprotected",
-            static_cast<unsigned long long>(near_unprotected), static_cast<unsigned long long>(near_words));
   }
+  r.check(std::find(short_blocks.begin(), short_blocks.end(), block) != short_blocks.end(),
+          "block %lld keeps its four periods, so the idle cycles did not stretch them", static_cast<long long>(block));
+  r.check(hit_words > 3 * 2 * dsn::kPayloadWords && hit_unprotected == hit_words,
+          "%llu of %llu words of the blocks stopped or short of four periods left protected",
+          static_cast<unsigned long long>(hit_words - hit_unprotected), static_cast<unsigned long long>(hit_words));
+  r.check(near_words > 2 * 2 * dsn::kPayloadWords && near_unprotected == 0,
+          "%llu of %llu words of the blocks before the gap left unprotected",
+          static_cast<unsigned long long>(near_unprotected), static_cast<unsigned long long>(near_words));
   r.check(after_words > 6 * 2 * dsn::kPayloadWords && after_unprotected == 0,
           "protection has not returned: %llu of %llu words of blocks %lld to %lld unprotected",
           static_cast<unsigned long long>(after_unprotected), static_cast<unsigned long long>(after_words),
@@ -623,12 +687,15 @@ void test_line_stop_short(Result& r, const RunOptions& o) { line_stop_short(r, o
 void test_line_stop_at_t_stop(Result& r, const RunOptions& o) { line_stop_short(r, o, kStopCycles); }
 void test_line_stop_below_t_stop(Result& r, const RunOptions& o) { line_stop_short(r, o, kStopCycles - 1); }
 
-// At two valid words in three and L = 2,700, block 8 freezes at the start of the
-// period of block 11, about 400 cycles before its row flags are taken, and a stop
-// begins in between. Its stall rows stay counted from the freeze, while its words
-// and those of blocks 9 to 11 leave unprotected and without row flags.
+// At L = 2,900 a block that keeps its four periods freezes at the start of the period
+// of the block five after it, some 350 cycles before its row flags are taken. The line
+// runs at one word a cycle up to word 10 of block 13, so that block 8 keeps its four
+// periods, and a stop of 400 cycles begins in between. After it the line carries seven
+// words in eight, so that no word of block 8 or later leaves early (the words before
+// leave early, flagged). The stall rows of block 8 stay counted from the freeze, while
+// its words and those of blocks 9 to 13 leave unprotected and without row flags.
 void test_line_stop_after_freeze(Result& r, const RunOptions& o) {
-  constexpr uint32_t kLatency = 2700;
+  constexpr uint32_t kLatency = 2900;
   constexpr int64_t kStall = 8;
   Bench b(r, o, 70 * kFrame * 6);
   b.tx_ready = Pattern::never();
@@ -642,75 +709,103 @@ void test_line_stop_after_freeze(Result& r, const RunOptions& o) {
   r.check(b.latency == kLatency, "L in use %u, %u written", b.latency, kLatency);
   b.client.set_pattern(Pattern::always());
   b.tx_ready = Pattern::always();
-  b.line.set_pattern(Pattern::periodic(2, 3));
   b.start_rx_model(b.rx_config());
   for (int row : {20, 30, 40, 50})
     for (int column : {100, 150, 200, 250}) b.line.add_burst(stream_bit(b, kStall, row, column), 1);
-  WordTally tally;
-  tally_words(b, tally);
+
+  // Words that leave early are off the checker's latency rule, so the client words are
+  // taken at the port. The scoreboard still compares every one with the model. A word
+  // that no sent word matches takes the place after the last one placed.
+  b.check_latency_rule = false;
   struct Seen {
     BlockSpan span;
     uint8_t user;
   };
   std::vector<Seen> seen;
-  const auto tallied = b.rule.on_word;
-  b.rule.on_word = [&](const ClientOut& out, const PayloadPlace& place) {
-    tallied(out, place);
-    seen.push_back({payload_blocks(place), out.user});
+  uint64_t unflagged_wrong = 0, unplaced = 0, next_sequence = 0;
+  const auto take = [&](const Word& data, uint8_t user) {
+    const PayloadPlace* place = b.history.find(data);
+    if (!place && next_sequence > 0) place = b.history.place_of(next_sequence);
+    if (!place) {
+      ++unplaced;
+      return;
+    }
+    next_sequence = place->sequence + 1;
+    seen.push_back({payload_blocks(*place), user});
+    unflagged_wrong += !(user & kFlags) && bit_errors(data, b.history.word(place->sequence)) != 0;
+  };
+  b.each_cycle = [&] {
+    if (!b.rx_valid) return;
+    const Vdsn_fec* top = b.top();
+    Word data;
+    for (int i = 0; i < 8; ++i)
+      data.w[i] = uint64_t{top->rx_client_tdata_o[2 * i]} | uint64_t{top->rx_client_tdata_o[2 * i + 1]} << 32;
+    take(data, top->rx_client_tuser_o);
   };
 
-  const uint64_t stop_word = period_start_word(b, kStall + 3) + 31;
+  const uint64_t stop_word = period_start_word(b, kStall + 5) + 10;
   b.run_until([&] { return b.line.words_out() >= stop_word; }, 40 * kFrame, "stop point");
   b.line_stopped = true;
-  b.run(300);
+  b.run(400);
   b.line_stopped = false;
-  run_frames(b, 24);
+  b.line.set_pattern(Pattern::periodic(7, 8));
+  run_frames(b, 28);
 
   // Freeze, stop and flag-taking of block 8, from the arrivals
   const uint64_t last = b.line.arrival_of_bit((stop_word - 1) * dsn::kWordBits);
   const uint64_t next = b.line.arrival_of_bit(stop_word * dsn::kWordBits);
   const uint64_t stop_begin = last + kStopCycles;
-  const uint64_t departure = b.line.arrival_of_bit(stream_bit(b, kStall, 0, 0)) + kLatency;
+  const uint64_t first_word = period_start_word(b, kStall);
+  const uint64_t first = b.line.arrival_of_bit(first_word * dsn::kWordBits);
+  const uint64_t departure = first + kLatency;
   const uint64_t freeze = freeze_cycle(b, kStall, kLatency);
-  r.note("block 8: freeze at cycle %llu, line stopped from %llu to %llu, row flags taken at %llu",
+  const uint64_t window_end = b.line.arrival_of_bit((first_word + 2560) * dsn::kWordBits);
+  r.note("block 8: freeze at cycle %llu, line stopped from %llu to %llu, row flags taken at %llu, the 2,560th word "
+         "after its first arrives at %llu",
          static_cast<unsigned long long>(freeze), static_cast<unsigned long long>(stop_begin),
-         static_cast<unsigned long long>(next), static_cast<unsigned long long>(departure - kFlagLead));
+         static_cast<unsigned long long>(next), static_cast<unsigned long long>(departure - kFlagLead),
+         static_cast<unsigned long long>(window_end));
   r.check(next - last - 1 >= kStopCycles && freeze < stop_begin && stop_begin <= departure - kFlagLead,
           "the stop does not begin between the freeze of block 8 and its row flags");
+  r.check(keeps_four_periods(b, kStall) && window_end >= departure,
+          "block 8 loses its fourth period or its first word leaves early, so it is never protected");
 
   finish_loop(r, b, false);
-  note_tally(r, tally);
   uint64_t stopped_words = 0, stopped_unprotected = 0, after_words = 0, after_unprotected = 0, uncorrectable = 0;
   for (const Seen& word : seen) {
     const bool unprotected = word.user & dsn::kUserUnprotected;
-    if (word.span.high >= kStall && word.span.low <= kStall + 3) {
+    if (word.span.high >= kStall && word.span.low <= kStall + 5) {
       ++stopped_words;
       stopped_unprotected += unprotected;
-    } else if (word.span.low > kStall + 3 && word.span.high <= kStall + 8) {
+    } else if (word.span.low > kStall + 5 && word.span.high <= kStall + 10) {
       ++after_words;
       after_unprotected += unprotected;
     }
     uncorrectable += (word.user & dsn::kUserUncorrectable) != 0;
   }
   const uint32_t rows = b.read(DSN_REG_UNCORR_ROWS);
-  r.note("blocks 8 to 11: %llu of %llu words unprotected; blocks 12 to 16: %llu of %llu; %llu words flagged "
-         "uncorrectable; UNCORR_ROWS %u, model %llu",
-         static_cast<unsigned long long>(stopped_unprotected), static_cast<unsigned long long>(stopped_words),
-         static_cast<unsigned long long>(after_unprotected), static_cast<unsigned long long>(after_words),
-         static_cast<unsigned long long>(uncorrectable), rows,
-         static_cast<unsigned long long>(b.model->counters().uncorrectable_rows));
+  r.note("%zu client words placed, %llu not; blocks 8 to 13: %llu of %llu words unprotected; blocks 14 to 18: %llu "
+         "of %llu; %llu words flagged uncorrectable; UNCORR_ROWS %u, model %llu; EARLY_DEP in the model %llu",
+         seen.size(), static_cast<unsigned long long>(unplaced), static_cast<unsigned long long>(stopped_unprotected),
+         static_cast<unsigned long long>(stopped_words), static_cast<unsigned long long>(after_unprotected),
+         static_cast<unsigned long long>(after_words), static_cast<unsigned long long>(uncorrectable), rows,
+         static_cast<unsigned long long>(b.model->counters().uncorrectable_rows),
+         static_cast<unsigned long long>(b.model->counters().early_departures));
   r.check(b.rx.mismatched() == 0 && b.rx.matched() > 20 * dsn::kPayloadWords, "%llu words matched, %llu differ",
           static_cast<unsigned long long>(b.rx.matched()), static_cast<unsigned long long>(b.rx.mismatched()));
-  r.check(tally.unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(tally.unflagged_wrong));
+  r.check(unplaced == 0 && seen.size() == b.rx.matched() + b.rx.mismatched(), "%llu client words not placed, %zu "
+          "placed of %llu", static_cast<unsigned long long>(unplaced), seen.size(),
+          static_cast<unsigned long long>(b.rx.matched() + b.rx.mismatched()));
+  r.check(unflagged_wrong == 0, "%llu unflagged wrong words", static_cast<unsigned long long>(unflagged_wrong));
   // The four stall rows of block 8 count at its freeze; those of block 9, which the
   // stall columns leave nonzero, would count only in a protected block
   r.check(rows == 4, "UNCORR_ROWS reads %u, the four rows of block 8 expected", rows);
-  r.check(stopped_words > 4 * 2 * 200 && stopped_unprotected == stopped_words && uncorrectable == 0,
-          "%llu of %llu words of blocks 8 to 11 left protected, %llu words flagged uncorrectable",
+  r.check(stopped_words > 6 * 2 * 200 && stopped_unprotected == stopped_words && uncorrectable == 0,
+          "%llu of %llu words of blocks 8 to 13 left protected, %llu words flagged uncorrectable",
           static_cast<unsigned long long>(stopped_words - stopped_unprotected),
           static_cast<unsigned long long>(stopped_words), static_cast<unsigned long long>(uncorrectable));
   r.check(after_words > 4 * 2 * 200 && after_unprotected == 0,
-          "protection has not returned: %llu of %llu words of blocks 12 to 16 unprotected",
+          "protection has not returned: %llu of %llu words of blocks 14 to 18 unprotected",
           static_cast<unsigned long long>(after_unprotected), static_cast<unsigned long long>(after_words));
 }
 
@@ -1506,12 +1601,12 @@ void test_leave_held_line(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
-// VETO_PASSES above 2 with G_MAX ending the period in pass 3
+// VETO_PASSES above 2 with G_MAX ending the period after pass 3
 
 // Every block from block 8 on carries eight stall patterns of 4 rows and 4 columns,
 // one stall row (offset 7) and one stall column (offset 11) in each of the 32
 // groups, so that every group of every live set stays nonzero. A pass then counts 128 groups and
-// G_MAX ends each period inside pass 3. Every fourth block also has five errors of
+// G_MAX ends each period at the start of pass 4. Every fourth block also has five errors of
 // a weight-8 codeword in row 158, which pass 1 miscorrects to zero while the block
 // is newest. With DEC_CFG 0x34 only passes 1 and 2 are vetoed, so pass 3 of the
 // next period undoes the miscorrection.
