@@ -1863,6 +1863,56 @@ void test_newest_after_c_wait(Result& r, const RunOptions& o) {
 }
 
 // ---------------------------------------------------------------------------
+// Newest block held to s + T
+
+// At the operating point, with DEC_CFG at reset and the default L, twelve periods
+// whose newest block completes exactly at s + `completion`. At 65 and 96 set k is
+// live and the period runs one pass fewer, at 98 it is not live. The holds stretch
+// the periods, so the blocks that arrive then lose their fourth period and leave
+// unprotected. No word without a flag may differ from what the far end sent.
+void newest_at(Result& r, const RunOptions& o, uint64_t completion) {
+  Bench b(r, o, 120 * kFrame * 2);
+  loop_start(b, 4.5e-3);
+  r.check(b.read(DSN_REG_DEC_CFG) == 0x24, "DEC_CFG reads 0x%02x, reset value 0x24 expected", b.read(DSN_REG_DEC_CFG));
+  WordTally tally;
+  tally_words(b, tally);
+  ModelWords model_words(r, b);
+  PeriodCounters counters;
+  wait_lock(b, 48);
+  run_periods(r, b, 60, counters);
+  const uint32_t before = b.read(DSN_REG_OVERRUNS);
+  const std::vector<int64_t> held = hold_periods(r, b, 12, completion);
+  const uint32_t after = b.read(DSN_REG_OVERRUNS);
+  r.note("OVERRUNS %u before the held periods and %u after them", before, after);
+  r.check(held.size() == 12, "only %zu periods held", held.size());
+  r.check(before == 0 && after == 0, "OVERRUNS reads %u before and %u after twelve periods whose newest block "
+          "completes at s + %llu", before, after, static_cast<unsigned long long>(completion));
+  run_periods(r, b, 16, counters);
+  finish_exact(r, b, tally, model_words, counters);
+  r.check(tally.unflagged_wrong == 0, "%llu client words without a flag differ from the far end (%llu bits)",
+          static_cast<unsigned long long>(tally.unflagged_wrong), static_cast<unsigned long long>(tally.unflagged_bits));
+  r.check(model_words.tally.unflagged_wrong == 0, "the model leaves %llu client words wrong without a flag",
+          static_cast<unsigned long long>(model_words.tally.unflagged_wrong));
+}
+
+// The same on three more stream seeds, for the long set
+void newest_at_more_seeds(Result& r, const RunOptions& o, uint64_t completion) {
+  for (uint64_t stream = 1; stream <= 3; ++stream) {
+    RunOptions local = o;
+    local.seed = o.seed + 100 * stream;
+    r.note("stream seed %llu", static_cast<unsigned long long>(local.seed));
+    newest_at(r, local, completion);
+  }
+}
+
+void test_newest_at_s65(Result& r, const RunOptions& o) { newest_at(r, o, 65); }
+void test_newest_at_s96(Result& r, const RunOptions& o) { newest_at(r, o, 96); }
+void test_newest_at_s98(Result& r, const RunOptions& o) { newest_at(r, o, 98); }
+void test_newest_at_s65_more_seeds(Result& r, const RunOptions& o) { newest_at_more_seeds(r, o, 65); }
+void test_newest_at_s96_more_seeds(Result& r, const RunOptions& o) { newest_at_more_seeds(r, o, 96); }
+void test_newest_at_s98_more_seeds(Result& r, const RunOptions& o) { newest_at_more_seeds(r, o, 98); }
+
+// ---------------------------------------------------------------------------
 // Repeated far-end restarts
 
 // The far end restarts at MFAS 0 with a new chain, at the bit position of the old
@@ -2385,6 +2435,12 @@ const std::vector<TestCase>& rx_test_cases() {
       {"overrun_lock_4.5e-3", test_overrun_lock_4p5e3, Set::kLong},
       {"overrun_c_wait", test_overrun_c_wait, Set::kCiFull},
       {"newest_after_c_wait", test_newest_after_c_wait, Set::kCiFull},
+      {"newest_at_s65", test_newest_at_s65, Set::kCiFull},
+      {"newest_at_s96", test_newest_at_s96, Set::kCiFull},
+      {"newest_at_s98", test_newest_at_s98, Set::kCiFull},
+      {"newest_at_s65_more_seeds", test_newest_at_s65_more_seeds, Set::kLong},
+      {"newest_at_s96_more_seeds", test_newest_at_s96_more_seeds, Set::kLong},
+      {"newest_at_s98_more_seeds", test_newest_at_s98_more_seeds, Set::kLong},
       {"far_end_restarts_ber0", test_far_end_restarts_ber0, Set::kCiLite},
       {"far_end_restart_tag_reuse", test_far_end_restart_tag_reuse, Set::kCiFull},
       {"far_end_restarts_1.5e-3", test_far_end_restarts_1p5e3, Set::kCiFull},
