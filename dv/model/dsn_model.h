@@ -309,7 +309,8 @@ struct WindowConfig {
   int passes = 4;         // P, DEC_CFG.PASSES as written
   int veto_passes = 2;    // passes of a period with the crossing veto, at most 2 and one below the passes run
   // Newest block live but complete after C_LATE. With passes of 3 or more the
-  // period runs passes - 1 passes and vetoes at most passes - 2 of them.
+  // period runs passes - 1 passes and vetoes at most passes - 2 of them, and so
+  // does a period with fewer than four live sets, which run_period counts itself.
   bool one_pass_fewer = false;
   int g_max = 384;        // counted groups a period
   int lanes = kLanes;     // components a group
@@ -412,6 +413,7 @@ class StaircaseWindow {
   std::vector<FlipRecord> flips_;
   bool record_flips_ = true;
   int groups_left_ = 0;
+  int passes_ = 1;  // passes of the period being run
 };
 
 // The default schedule on a bare block stream, as at one word a cycle with

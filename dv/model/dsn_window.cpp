@@ -44,11 +44,11 @@ uint32_t row_state(const BchCodec& code, const BitMatrix& block, int c) {
   return s;
 }
 
-// Passes of the period. A late newest block takes a pass off only when P is 3 or
-// more, because a shorter period fits T_ISSUE anyway.
-int period_passes(const WindowConfig& config) {
+// Passes of the period. Fewer than four live sets or a late newest block take a pass
+// off only when P is 3 or more, because a shorter period fits T_ISSUE anyway.
+int period_passes(const WindowConfig& config, bool fewer) {
   const int passes = std::clamp(config.passes, 1, kMaxPasses);
-  return config.one_pass_fewer && passes >= 3 ? passes - 1 : passes;
+  return fewer && passes >= 3 ? passes - 1 : passes;
 }
 
 }  // namespace
@@ -208,7 +208,7 @@ void StaircaseWindow::decode_set(int64_t set, int pass, PeriodStats& stats, bool
   // At most two passes are vetoed, and never the last pass of the period, shortened
   // or not. Two passes count at most 256 groups, so G_MAX always lets pass 3 run in
   // full, and it can undo a miscorrection of set k in pass 1.
-  const int vetoed = std::min({config_.veto_passes, kMaxVetoPasses, period_passes(config_) - 1});
+  const int vetoed = std::min({config_.veto_passes, kMaxVetoPasses, passes_ - 1});
   const bool veto_on = pass < vetoed;
   auto captured = [&](int64_t s, int comp, bool& zero) {
     auto it = capture_.find(s);
@@ -321,7 +321,10 @@ PeriodStats StaircaseWindow::run_period(int64_t k, bool newest_live) {
     return slot && slot->set_valid && !slot->frozen;
   };
 
-  const int passes = period_passes(config_);
+  int live_sets = 0;
+  for (int d = 0; d < 4; ++d) live_sets += live(k - d);
+  passes_ = period_passes(config_, config_.one_pass_fewer || live_sets < 4);
+  const int passes = passes_;
   bool stop = false;
   for (int pass = 0; pass < passes && !stop; ++pass) {
     // Nonzero flags of the live sets at the pass start

@@ -728,6 +728,19 @@ void test_passes_clamp() {
           "PASSES " + std::to_string(passes) + (fewer ? " less one" : "") + " runs " +
               std::to_string(st.passes_run) + " passes, " + std::to_string(expected) + " expected");
   }
+
+  // Three live sets, because set k is not live, take a pass off as a late newest block does
+  for (auto [passes, expected] : {std::pair{4, 3}, {3, 2}, {2, 2}, {1, 1}, {9, 7}}) {
+    WindowConfig wc;
+    wc.passes = passes;
+    wc.lanes = 4;
+    StaircaseWindow win(code, wc);
+    for (int k = 0; k < 4; ++k) win.add_block(k, blocks[k], k == 0);
+    const PeriodStats st = win.run_period(3, false);
+    check(st.passes_run == expected && !st.budget_hit && !st.early_stop,
+          "PASSES " + std::to_string(passes) + " with three live sets runs " + std::to_string(st.passes_run) +
+              " passes, " + std::to_string(expected) + " expected");
+  }
 }
 
 // Stall patterns of 4 rows and 4 columns, one stall row and one stall column in
