@@ -309,9 +309,10 @@ struct WindowConfig {
   int passes = 4;         // P, DEC_CFG.PASSES as written
   int veto_passes = 2;    // passes of a period with the crossing veto, at most 2 and one below the passes run
   // Newest block live but complete after C_LATE. With passes of 3 or more the
-  // period runs passes - 1 passes and vetoes at most passes - 2 of them.
+  // period runs passes - 1 passes and vetoes at most passes - 2 of them, and so
+  // does a period with fewer than four live sets, which run_period counts itself.
   bool one_pass_fewer = false;
-  int g_max = 320;        // counted groups a period
+  int g_max = 384;        // counted groups a period
   int lanes = kLanes;     // components a group
   bool newest_veto_from_second_pass = true;
   // Skips a counted group whose nonzero components all failed to decode at
@@ -412,6 +413,7 @@ class StaircaseWindow {
   std::vector<FlipRecord> flips_;
   bool record_flips_ = true;
   int groups_left_ = 0;
+  int passes_ = 1;  // passes of the period being run
 };
 
 // The default schedule on a bare block stream, as at one word a cycle with
@@ -494,7 +496,7 @@ struct RxConfig {
   int t_stop = 256;           // T_STOP
   int passes = 4;             // DEC_CFG.PASSES, 0 acts as 1 and 9 to 15 as 8
   int veto_passes = 2;        // DEC_CFG.VETO_PASSES, acts as at most 2 and at most passes - 1 (passes - 2 shortened)
-  int g_max = 320;            // G_MAX
+  int g_max = 384;            // G_MAX
   bool force_mode = false;    // RX_MODE.FORCE = 2 or 3
   Mode forced_mode = Mode::kStaircase;
   int fas_tolerance = 3;      // FAS bit errors still good in frame

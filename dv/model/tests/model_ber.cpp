@@ -81,7 +81,7 @@ RunResult run(const Options& o, const std::string& seed, int passes, int veto) {
   Xoshiro256 data(named_seed(seed + "/payload"));
 
   // Unprotected words after the warm-up are not counted, so 24 frames are added for
-  // them. At G_MAX 320 one run needed about ten.
+  // them. At G_MAX 320 one run needed about ten, and at 384 none of the three seeds did.
   const uint64_t frames = (o.min_bits + 237 * 512) / (kPayloadWords * kWordBits) + o.warmup + 24;
   std::vector<std::vector<Word>> sent;
   RunResult r;
