@@ -242,7 +242,8 @@ set at the period start where the block is at *d* = 3, if the block is not
 frozen then. The period module takes that bit itself and not from the
 sequencer, because a sequence that runs on past a period start delays the
 next one. A set that was live at *d* = 0 and is still open at *d* = 3 was also
-live in between, so the two bits are enough. The flag request carries both,
+live in between, because a block that loses its decoding to a flush is not
+protected anyway, so the two bits are enough. The flag request carries both,
 and ``dsn_sched_flags`` does not protect a block that misses one. The settled
 rule does not change, so a short block whose row set is zero still lets the
 next block with four periods be protected. For example, at the default *L* a
