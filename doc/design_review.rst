@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed twice before design work, and its four-lane
 line side once more before that was designed, each time by reviewers who had
 only the requirements and the plan and who worked concrete cases through it.
-Three later changes were reviewed in the same way, with the requirements and
+Four later changes were reviewed in the same way, with the requirements and
 the specification: the shortened period with its veto cap, the frame recovery
-rules of the aligner, and RS mode in the lite build (rows 22 to 31). The table
+rules of the aligner, and RS mode in the lite build (rows 22 to 31), and the
+budget of three passes with the four-period protection rule (rows 32 to 37). The table
 keeps every fault that held, what was changed, and the test or run that covers
 it. "None yet" means that no committed test shows the case today. Test names
 are those of ``make test`` unless another target is named.
@@ -122,8 +123,8 @@ are those of ``make test`` unless another target is named.
      - The overrun cut-off at T_SCHED minus the pipeline left queued flips to
        land after the block had started to leave.
      - high
-     - Issue stops at T_ISSUE = 432, which leaves 64 cycles for the pipeline
-       and the flip queues before T_SCHED.
+     - Issue stops at T_ISSUE, which now leaves 40 cycles (T_ISSUE = 456)
+       for the pipeline and the flip queues before T_SCHED.
      - Core bench case "directed overrun" (``make test-core``), which checks that every flip lands by T_SCHED
    * - 17
      - The lane alignment words of rows 1 to 3 were planned unscrambled, but
@@ -194,7 +195,7 @@ are those of ``make test`` unless another target is named.
      - high
      - ``VETO_PASSES`` acts as at most 2 and at most ``PASSES`` - 1 (the
        ``DEC_CFG`` row of the specification), so pass 3, which the G_MAX
-       count always reaches for sets *d* = 2 and 0, is free of the veto.
+       count always lets run in full, is free of the veto.
      - ``veto_passes_cap`` (``DEC_CFG`` 0x44) and ``veto_cap_stall``
        (``DEC_CFG`` 0x34 under stall patterns)
    * - 23
@@ -202,13 +203,13 @@ are those of ``make test`` unless another target is named.
        lock and the G_MAX count run out, ends issue with no cycle of margin to
        T_ISSUE.
      - medium
-     - Not adopted as a change. In the core cases below the last decode of
-       such a period is issued at *s* + 409 at the latest, against T_ISSUE of
-       432 cycles.
+     - Not adopted as a change. Since G_MAX is 384 and T_ISSUE 456 (row 32),
+       such a period runs three passes, which the budget never ends early, and
+       in the core cases below its last decode is issued at *s* + 440 at the
+       latest.
      - Core bench cases "newest block at s + C_WAIT after a lock" and "newest
        block at s + C_WAIT + 1 after a lock" at ``DEC_CFG`` 0x24, 0x14 and 0x34
-       (``make test-core``), each with periods that count G_MAX groups and no
-       overrun
+       (``make test-core``), each with no overrun
    * - 24
      - The ``DEC_CFG`` text did not say when a write takes effect relative to
        the period start.
@@ -272,6 +273,60 @@ are those of ``make test`` unless another target is named.
      - low
      - Not fixed, a known issue.
      - None yet
+
+   * - 32
+     - With G_MAX at 320 counted groups a period, fewer than the three passes
+       over the window that the requirements ask, the budget ended steady-state
+       periods at BER 4.5e-3 early and left 2 wrong bits in a flagged row of one
+       stream in 48.
+     - high
+     - G_MAX is 384, three passes over four sets, and T_ISSUE moves to
+       T_SCHED - 40 = 456 so that the longer sequence fits.
+     - ``make model-ber-streams`` (outside CI, fails at ``G_MAX=320``) and
+       ``operating_point_stream_s30`` (long set)
+   * - 33
+     - After twelve periods whose newest block completed at *s* + 65, *s* + 96
+       or *s* + 98, wrong words left without a flag. The longer periods froze
+       their blocks after three periods, and a block decoded in three periods
+       was still protected once its predecessor had settled.
+     - high
+     - A decoded block is protected only if its set was live in four periods,
+       at *d* = 0, 1, 2 and 3.
+     - ``newest_at_s65``, ``newest_at_s96``, ``newest_at_s98`` (CI, full
+       build) and their ``_more_seeds`` forms (long set)
+   * - 34
+     - With G_MAX at 384, a period after a lock whose newest block completed
+       after C_WAIT ran four passes over three sets and overran, and the
+       first period after a switch to RS had the same budget.
+     - high
+     - A period runs P - 1 passes whenever fewer than four sets are live, as
+       well as when a live set *k* completes after C_LATE.
+     - Core bench cases "newest block at s + C_WAIT + 1 after a lock"
+       (``make test-core``)
+   * - 35
+     - The text claimed that *L* = 3,561 keeps four periods at two valid words
+       in three, but a burst pattern of that rate can make a newest block
+       complete after C_WAIT, which costs its protection at any *L*.
+     - medium
+     - The claim is limited to an even pattern, and the burst case is stated.
+     - None yet
+   * - 36
+     - It was not stated whether ``UNCORR_ROWS`` counts the rows of a block
+       that has lost one of its four periods, and the paragraph on long
+       periods named neither the margin nor the blocks that lose a period.
+     - medium
+     - Such a block adds nothing to the count. The span of four periods (2,028
+       to 2,033 cycles at one word a cycle), the margin of 12 to 17 idle
+       cycles at the default *L* and the affected blocks are given.
+     - ``row_flags_gapped``, ``line_stop_below_t_stop``
+   * - 37
+     - The specification states no bound on the cycles between dependent sets,
+       so the budget of a full period cannot be checked from it.
+     - low
+     - Not adopted as a specification change. The design notes give the waits
+       that were measured (Budgets), and the tests at the operating point check
+       that no overrun occurs.
+     - ``post_fec_4.5e-3``, ``overrun_c_wait``, ``newest_after_c_wait``
 
 Not adopted: growing the window by a block. Six blocks need about 3,049
 words of departure lag, which is past both the latency budget and the

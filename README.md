@@ -40,6 +40,7 @@ the architecture reviews. The register header is `include/dsn_fec_regs.h`.
 | `make coverage` | Line, branch and cover-point coverage merged from the runs of `make test`, judged against 90% |
 | `make mutants` | The mutant table, each row on a copy of the tree against its named tests |
 | `make model-ber` | Model-only runs at and above the operating point (outside CI) |
+| `make model-ber-streams` | The model at the operating point and the register defaults over named streams, failing on any payload bit error (outside CI; `MODEL_BER_STREAMS`, `G_MAX`) |
 | `make test-top-long`, `make test-top-sim` | The long set on both builds, with the random and stress tests of the CI set on further seeds (`make test-top-soak`), and the CI set in the team's simulator (outside CI) |
 | `make synth`, `make synth-lite`, `make synth-units`, `make pnr`, `make equiv` | Synthesis of the whole top (full and lite build) and of each unit, layout and equivalence (outside CI) |
 | `make gate-sim`, `make gate-sim-lite` | Gate-level simulation of the synthesized top (full and lite build): a reset from unknown state and one top-level test (outside CI) |
@@ -94,8 +95,9 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 - Staircase decode core: syndrome store of five sets with clock-gated sets
   and queues, window scheduler with the pass order d = 2, 0, 3, 1, every veto
   of the specification with the last pass of a period free of the veto,
-  group skip, early stop, G_MAX budget, one pass fewer when the newest block
-  is late, overrun cut-off,
+  group skip, early stop, a G_MAX budget of three passes over four sets, one
+  pass fewer when fewer than four sets are live or the newest block is late,
+  protection only for blocks decoded in four periods, overrun cut-off,
   a registered crossing-update router, and 16 pipelined closed-form t = 3
   decoders behind clock gates.
 - RS decoder (build option) with parallel syndromes, Berlekamp-Massey, Chien
@@ -111,7 +113,8 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Post-FEC errors at pre-FEC BER 4.5e-3, RTL | none in 10^8 payload bits, bit-exact | 1.018e8 payload bits after the 32-frame warm-up at one word a cycle: 0 post-FEC payload bit errors, 0 flagged words, 0 overruns, 0 early departures; 208,867 client words equal to the model in data and flags, CORR_ONES and CORR_ZEROS equal to the model in each of 440 periods, latency 2,553 cycles for every word; the last five blocks before the final line stop are flagged and counted apart | `make test` (`post_fec_4.5e-3`) |
-| Post-FEC errors at 4.5e-3, model only | none in 10^8 payload bits | 0 on each of 3 seeds of 1.0e8 bits (P = 4, VETO_PASSES = 2); 0, 5, 0 with P = 3 | `make model-ber` |
+| Post-FEC errors at 4.5e-3, model only | none in 10^8 payload bits | at the register defaults (P = 4, VETO_PASSES = 2) on 48 named streams of about 5.2e7 payload bits each after a 60-frame warm-up (2.53e9 bits): 0 errors with G_MAX 384, and 2 wrong bits in one flagged row of stream s30 with G_MAX 320 (`G_MAX=320`). On 200 streams (1.05e10 bits, `MODEL_BER_STREAMS=200`) G_MAX 384 left 6 wrong bits in three flagged rows of stream s122 and no unflagged one, which is a known issue; G_MAX 320 left 22 bits in six streams. 48 streams take about 67 s on one core at a load of 1 to 4 | `make model-ber-streams` |
+| Three passes over the window in each block period | 16 decoders make at least three passes over 2,040 components | G_MAX is 384 groups of 16, three passes over the four live sets, and a period runs P - 1 = 3 passes only when fewer than four sets are live or the newest block is late. No overrun at BER 4.5e-3 with `DEC_CFG` at its reset value in the runs of `post_fec_4.5e-3`, `overrun_c_wait`, `newest_after_c_wait`, `newest_at_s65`, `newest_at_s96` and `newest_at_s98` (CI set, full build), which check `OVERRUNS`. The latest issue seen in a temporary trace of the sequencer was *s* + 446 against T_ISSUE 456, in a period after a lock before the rule of four live sets (`doc/design.rst`, Budgets) | `make test` |
 | Receive latency at one word a cycle | constant, at most 2,940 cycles | 2,553 cycles (L 2,541 + D_RX 12) for every client word, also with gapped input. In four-lane mode 2,560 cycles (L + D_RX + D_DESKEW 7) from the latest lane's quarter of each word, for every word, in three lane orders at skews of up to 64 lane words and with independently gapped lanes | `make test` (`latency_*`, `lanes_latency`, `lanes_lock_orders`, `lanes_gapped`) |
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
@@ -124,7 +127,7 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
 | Timing at 320 MHz, whole top, slow corner | no negative slack | release 1.0 RTL and constraints (this tree changed the scheduler, the arrival unit and the constraints after it, and `make synth` was not run on it, see Timing in the known issues): met on commit 632ea35, which models the aligner's `word_o` net in both units alone: +33 ps with no failing endpoint for the full build (2,839,165 cells, 418,439 registers, 472,265 µm²) and +34 ps for the lite build (2,517,860 cells, 380,214 registers, 428,416 µm²). The worst paths are the scheduler's row flags from the aligner's `word_o` (full) and a store lane's arriving-set queue from the scheduler's `upd_o` (lite). The margin is smaller than the scheduler's reported slack moves between runs. The same RTL under the constraints of commit 9a5beb8 missed by 44 ps at 255 row flags (a control run of `make synth-unit-dsn_window_scheduler` and the assembly). Alone, the scheduler misses by 63 ps on `word_i` into its row flags, where the unit sees the word at the end of its budget (known issue), and the store misses by 113 ps on `upd_i` (known issue) | `make synth`, `make synth-lite`; `make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store` |
-| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by all fourteen layout units, each laid out alone with `rst_n` timed as a data input, so recovery and removal are met as well: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_rx_deskew`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (480,870 cells, setup +225 / +563 ps, hold +10 / +10 ps at the slow / fast corner) at the full size. The syndrome store and the scheduler are laid out at the formal size of the specification, because at the full size (about 800,000 and 510,000 cells) they are too large for the time we have for a layout: `dsn_syndrome_store_formal` (31,225 cells, setup +350 / +666 ps, hold +18 / +12 ps) and `dsn_window_scheduler_formal` (39,724 cells, setup +749 / +866 ps, hold +18 / +8 ps). The register file, the aligner, the deframer and the receive RS stage are laid out on commit e220c14 after changes to their RTL, the scheduler's wrapper on commit 323c509 after a later change to its period unit, and the other nine, whose elaboration had not changed, again on e220c14 as a check, with the same figures as their earlier layouts. Each of the thirteen units other than the scheduler's wrapper elaborates on 323c509 to the same text as on e220c14. Every unit has every net routed, no router DRC violation and its routed netlist proved equal, and `make pnr-summary` passes on all fourteen. The smallest margins are the window memory's setup of +225 ps at the slow corner, hold of +4 ps in the deframer at the fast corner (+5 to +6 ps in the aligner, deskew unit, encoder and arrival unit), and removal of +14 ps in the transmit framer at the fast corner (`doc/implementation.rst`, Reset timing in layout and Layouts of the changed units; runs at a load of 3.3 to 20) | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`, `make pnr-summary` |
+| Layout at 320 MHz, slow and fast corner | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | met by all fourteen layout units, each laid out alone with `rst_n` timed as a data input, so recovery and removal are met as well: `dsn_regs` (with the monitor), `dsn_err_inserter`, `dsn_bch_decoder`, `dsn_rx_aligner`, `dsn_rx_deframer`, `dsn_tx_rs_stage`, `dsn_tx_framer`, `dsn_rx_deskew`, `dsn_sc_encoder`, `dsn_rx_rs_stage`, `dsn_sc_arrival` and `dsn_window_memory` (480,870 cells, setup +225 / +563 ps, hold +10 / +10 ps at the slow / fast corner) at the full size. The syndrome store and the scheduler are laid out at the formal size of the specification, because at the full size (about 800,000 and 510,000 cells) they are too large for the time we have for a layout: `dsn_syndrome_store_formal` (31,225 cells, setup +350 / +666 ps, hold +18 / +12 ps) and `dsn_window_scheduler_formal` (39,789 cells, setup +712 / +861 ps, hold +20 / +6 ps, recovery +1,630 / +1,831 ps, removal +47 / +28 ps). The scheduler's wrapper is laid out on commit c55acec, after the changes to its sequencer, period unit and row flags for G_MAX, T_ISSUE, the pass rule and the four-period protection, and its routed netlist is proved equal to that RTL (layout 1:43 at a load of about 7). The register file, the aligner, the deframer and the receive RS stage are laid out on commit e220c14 after changes to their RTL, and the other nine, whose elaboration had not changed, again on e220c14 as a check, with the same figures as their earlier layouts. Each of these thirteen units elaborates on c55acec to the same text as on 323c509, and on 323c509 to the same text as on e220c14 (synthesis elaboration of each unit on both commits, compared byte for byte). Every unit has every net routed, no router DRC violation and its routed netlist proved equal, and `make pnr-summary` passed on all fourteen on the layouts of e220c14 and 323c509; on c55acec it was run for the scheduler's wrapper alone. The smallest margins are the window memory's setup of +225 ps at the slow corner, hold of +4 ps in the deframer at the fast corner (+5 to +6 ps in the aligner, deskew unit, encoder and arrival unit), and removal of +14 ps in the transmit framer at the fast corner (`doc/implementation.rst`, Reset timing in layout and Layouts of the changed units; runs at a load of 3.3 to 20) | `make pnr PNR_UNIT=NAME`, `make equiv PNR_UNIT=NAME`, `make pnr-summary` |
 
 The per-unit synthesis figures, the paths that still miss and the layout
 results are in `doc/implementation.rst`. The pass-order comparison is in
@@ -142,7 +145,7 @@ runner fails on any other failure and on a listed test that passes.
 | Cover point not reached | Two cover points have no hit. The first (`dv/cover/known_gaps.txt`): a veto of a row-side flip into a frozen block. `make formal` proves that it cannot occur, at the formal and at the full size (`sched_issue.row_formal`, `sched_issue.row_full`), because the sequencer issues only sets whose own block is open. The veto stays in the RTL as a safety check with an assertion, and the list names the proofs. The second is `c_lost_slip` of the deskew unit, a drop of the lock on a slip while running. A lane aligner reports a slip only with the word that brings its lane back into frame (assertion `a_slip_at_confirm`), and the lane's loss of frame before it has already dropped a running reassembly, so the cause is never taken while running and a slipped lane shows as lane OOF or MFAS. The reassembly's other source of the cause, a read of words with different positions, is ruled out only up to the bound of its proof (14 steps). This is an argument, not a proof of the whole, and the `DESKEW_STATUS` slip bit therefore never reads 1. |
 | Formal proof of the decode core | The three invariants are proved link by link at the formal size, each link against border properties that its neighbour proves (`doc/design.rst`, Invariants and how they are proved, and `dv/formal/README.rst`). Proved unbounded: the arrival unit's row states and column loads (`sc_arrival.sums_formal`), the store on the proved property of its queues (`syndrome_store.target_free`, `store_queue.target_free`), the decoder with its border to the scheduler, the result stage (`sched_veto.flips`) and the crossing-update router with free flips at a buffer of 4 groups (`sched_route.settled_4`). Not proved unbounded: the router at the core's buffer of 32 groups (undecided after 1,800 s with k-induction and after 1,500 s with abc pdr, `make formal-slow`) and the order of words through the window banks (bounded to step 15 in `make formal` and step 19 in `make formal-slow`). No proof covers the flip mapper (`dsn_sched_addr`), the store's read path into the decoders, or the scheduler's own clears, column loads, slot clears and tag slots at the store border, and the arrival proof assumes valid words at least two cycles apart, where the full size takes one a cycle in the aligner's order. These are checked only in simulation, by the receive decode path test at the formal size (`test-rxpath`), which checks invariant 1 in every settled cycle, invariant 2 at every flip group and invariant 3 at every departure in both simulators. |
 | Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). The scheduler's full-size figure is of its RTL before the latest changes to its sequencer, row flags and period logic, which were synthesized and laid out only at the formal size. Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. A unit run times `rst_n` as a data input, so recovery counts in unit synthesis and layout. The whole top takes the reset nets as ideal and has not been assembled since that change, so recovery from the reset synchronizers into the units is not timed at the top (`doc/implementation.rst`). |
-| Layout | Every unit of `make pnr-units` is laid out alone with the reset timed and proved equal to its RTL, but the syndrome store and the scheduler only at the formal size, so whether they route and meet timing (recovery and removal included) at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size. The window memory needed a full macro halo and 25% utilization for its global routing to converge. `make pnr-units` has not been run over its whole list in one call: the figures come from single runs of `make pnr` and `make equiv`, and `make pnr-summary` over all fourteen units passes. The layouts are of commit e220c14, and the scheduler's wrapper of commit 323c509. Since 323c509, `rtl/` and `syn/` have changed only in whitespace (`git diff -w` shows nothing). No gate-level simulation of a routed netlist has been run. The removal margins (as little as +14 ps at the fast corner, in the transmit framer) rest on the minimum input budget of `rst_n`, because a unit run does not model the top-level wire from each reset synchronizer. Alone at the formal size the store's wrapper misses in synthesis by 54 ps on `arriving_slot_i` (its layout meets with +350 ps), and the window memory's synthesis misses by 203 ps on `arrival_ahead_i` into its used count (its layout meets with +225 ps). |
+| Layout | Every unit of `make pnr-units` is laid out alone with the reset timed and proved equal to its RTL, but the syndrome store and the scheduler only at the formal size, so whether they route and meet timing (recovery and removal included) at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size. The window memory needed a full macro halo and 25% utilization for its global routing to converge. `make pnr-units` has not been run over its whole list in one call: the figures come from single runs of `make pnr` and `make equiv`, and `make pnr-summary` over all fourteen units passes. The layouts are of commit e220c14, and the scheduler's wrapper of commit c55acec. The other thirteen units elaborate to the same text on c55acec as when they were laid out. No gate-level simulation of a routed netlist has been run. The removal margins (as little as +14 ps at the fast corner, in the transmit framer) rest on the minimum input budget of `rst_n`, because a unit run does not model the top-level wire from each reset synchronizer. Alone at the formal size the store's wrapper misses in synthesis by 54 ps on `arriving_slot_i` (its layout meets with +350 ps), and the window memory's synthesis misses by 203 ps on `arrival_ahead_i` into its used count (its layout meets with +225 ps). |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
 | CI time | On all eight cores of an idle machine `.ci/run` takes 28 minutes. It was not run on two cores on this tree. Its 12,681 s of processor time need at least 106 minutes on two cores, against the two-hour limit (109 minutes were measured on two cores for commit 45b1652 at 12,907 s), so the margin is about a tenth of the limit. The top-level tests added since release 1.0 whose checks the build options do not change run in CI on one build only, most of them on the full build, and in the long set of the other. The older lite CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
 | Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. The RTL of the glue (which now counts the flips for the monitor), the register file, the receive aligner, the scheduler, the receive RS stage and the deframer has changed since that commit, so these runs do not show this tree's netlist (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
@@ -151,7 +154,8 @@ runner fails on any other failure and on a listed test that passes.
 | Four-lane closure | The deskew unit has no rows in the mutant table yet, and it is not in a whole-top synthesis. Its lane FIFO and reassembly proofs are bounded (16 and 14 steps, `make formal`), with each lane's logical lane, start position and MFAS copy fixed for a trace, so the five-frame MFAS rules are checked only in simulation. The four-lane operating-point test `lanes_post_fec_4.5e-3` is in the long set (`make test-top-long`) and passes on both builds (run alone with seed 1). |
 | Four-lane cause order | When a slipped lane is the latest lane, its fifth bad mark and its fifth wrong MFAS copy fall in the same lane word. The specification does not say which cause `DESKEW_STATUS` then shows (the design shows the MFAS cause, the model the lane OOF cause), so `lanes_slip_bit` and `lanes_slip_word` accept either. |
 | Mode switch at the multiframe edge | The mode-switch tests write `TX_MODE` in the middle of a frame (word 127), so `mode_switch_last` writes about 128 words before the multiframe boundary. `mode_switch_start`, `mode_switch_middle` and `mode_switch_last` run in `make test` on the full build, and the lite build has no RS mode. No top-level test writes `TX_MODE` in the last words of the last frame of a multiframe or the first words of frame 0, which are the edges of the two-stage shadow. |
-| Newest block at or after C_WAIT | In twelve periods in a row whose newest block completes at *s* + C_WAIT, or two cycles later, at the default latency and BER 4.5e-3, the specified decoding itself leaves wrong words unflagged, and the design equals the model in every word. `overrun_c_wait` (completion at *s* + C_WAIT) gives 12 such words with 34 wrong bits, and `newest_after_c_wait` (two cycles later) 56 words with 145 bits (`make test` tests, run alone on the full build with seed 1). This is a limit of the specified decoding, not a fault of the design. |
+| Protection on gapped lines | A block is protected only when its set is live in four periods, so at the default L a line whose idle cycles add up to more than 12 to 17 cycles within the four periods of a block, and a newest block that completes after *s* + C_WAIT, leave the affected blocks' words flagged unprotected and without row flags. At two valid words in three no block is protected at the default L (`row_flags_gapped`), and L = 3,561 restores protection only for an even pattern, because bursts can still make a newest block complete after C_WAIT. This is the specified behaviour, not a fault, but it means that a gapped line needs its L set for its rate. In the twelve held periods of `overrun_c_wait`, `newest_after_c_wait` and `newest_at_s65`, `_s96` and `_s98` no client word without a flag differs from what the far end sent. |
+| Post-FEC residue at 4.5e-3 | On 200 model streams of about 5.2e7 payload bits each (`make model-ber-streams MODEL_BER_STREAMS=200`), stream s122 keeps 6 wrong bits in three rows flagged uncorrectable at G_MAX 384, and no period of it is cut by the budget. The design gives the same client words (`operating_point_stream_s122`, long set, listed in `dv/tb/known_issues.txt`). The requirement of no post-FEC error in 10^8 payload bits counts flagged rows too, so it is met on 199 of these 200 stretches, and on every one of the 48 streams of the default target. The residue has not been traced to a stall pattern or a decoding limit. |
 | Flip count timing | The top glue (`rtl/dsn_fec.sv`) counts the valid flips of each 48-flip group that the window memory takes, staircase and RS apart, for the monitor. That logic is in no unit layout, and no whole-top synthesis of this tree was run, so its timing is not known. |
 | Mark image in four-lane mode | An image of a mark in one lane's payload can keep the deskew unit from locking, with the lane map or the MFAS cause. Nothing then reaches the receive aligner, so neither its failure count nor its watchdog moves, the lanes are never sent away, and the receiver stays on the image. No test shows it. |
 | Leaving a position | Two statements of the specification are not exact yet. An RS frame's result is counted at most 600 cycles after the last word of its row 3, and the text does not relate that bound to the frame time into which the RS part of `FRAME_CORR` counts the frame's corrections. After an image is left the text says the true FAS is found next, which holds for one image, while several images in a frame take a round of the failure count or the watchdog each. No cover point reaches an exit by the failure count or by the watchdog, and no assertion checks the stated bounds (a block's result within 32 cycles of its freeze, an RS frame's within 600 cycles, the exit at the first word 0 after the count). The aligner's assertions check only the counts and that a due watchdog leaves. |
