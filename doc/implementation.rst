@@ -1696,6 +1696,37 @@ are the window memory's setup of +225 ps at the slow corner, the
 deframer's hold of +4 ps at the fast corner and the framer's removal of
 +14 ps at the fast corner.
 
+The scheduler changed once more for the budget of three passes (G_MAX 384,
+T_ISSUE 456), the rule of one pass fewer with fewer than four live sets and
+the protection of blocks decoded in four periods. Its wrapper was laid out
+again on commit c55acec with ``make pnr PNR_UNIT=dsn_window_scheduler_formal
+PNR_CORES=2 SYN_THREADS=2`` and proved equal with ``make equiv``, and the
+other thirteen units elaborate on that commit to the same text as on
+323c509. The synthesis gave 35,211 cells and 8,599 registers with a worst
+setup slack of +135 ps (from ``resp_i`` into the router's buffer). The
+layout took 1:43 at a load of about 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - ``make equiv``
+   * - ``dsn_window_scheduler_formal``
+     - 39,789
+     - +712 / +861
+     - +20 / +6
+     - +1,630 / +1,831
+     - +47 / +28
+     - proved
+
+Every net is routed, the router left no DRC violation, and ``make
+pnr-summary PNR_UNITS=dsn_window_scheduler_formal`` passes on this run.
+
 Failing paths
 -------------
 
