@@ -981,7 +981,7 @@ least once over the merged data.
      - Issue stopped at T_ISSUE with groups left
      - ``overrun_one_lane``, core bench
    * - ``c_short_not_live``
-     - One pass fewer in a period whose set *k* is not complete by C_WAIT
+     - One pass fewer in a period whose set *k* turned out not live
      - core bench
    * - ``c_overrun_period_start``
      - Sequence still running at the next period start

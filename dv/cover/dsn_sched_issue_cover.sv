@@ -14,7 +14,8 @@ module dsn_sched_issue_cover (
     input logic                                    flush_i,
     input logic                                    period_start_i,
     input logic                                    newest_slow_q,
-    input logic                                    newest_live_q
+    input logic                                    newest_live_q,
+    input logic                                    newest_decided_q
 );
 
   // Values of seq_state_e in the sequencer
@@ -68,9 +69,11 @@ module dsn_sched_issue_cover (
     state_q == SEQ_ISSUE && !abort && mask_q != '0 && (counted_q || 32'(budget_q) != dsn_fec_pkg::G_MAX)
     && past_issue);
 
-  // one pass fewer with set k left out
+  // one pass fewer in a period whose set k turned out not live
   c_short_not_live :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(newest_slow_q) && !newest_live_q);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      newest_decided_q
+  ) && !newest_live_q && newest_slow_q);
 
   c_overrun_period_start :
   cover property (@(posedge clk) disable iff (!rst_n)
