@@ -280,13 +280,17 @@ void test_lanes_latency(Result& r, const RunOptions& o) {
           static_cast<unsigned long long>(total), static_cast<unsigned long long>(b.rule.latency_errors()));
 }
 
-// Loopback feeds the four lanes from the transmit word, with no skew
+// Loopback feeds the four lanes from the transmit word, with no skew. The DSP takes
+// nine words in ten, so four periods span at most 2,259 cycles and the 2,560th word
+// after a word comes 2,844 cycles after it. L = 2,800 keeps four periods for every
+// block and lets no word leave early.
 void test_lanes_loopback(Result& r, const RunOptions& o) {
   Bench b(r, o, 40 * kFrame * 4);
   b.tx_ready = Pattern::never();
   b.power_on();
   b.set_rx_force(2);
   b.write(DSN_REG_LANE_MODE, DSN_LANE_MODE_FOUR_LANE_MASK);
+  b.write(DSN_REG_LATENCY, 2800);
   b.write(DSN_REG_CTRL, DSN_CTRL_RX_RESET_MASK);
   b.write(DSN_REG_CTRL, DSN_CTRL_LOOPBACK_MASK);
   b.run(4);
@@ -294,11 +298,12 @@ void test_lanes_loopback(Result& r, const RunOptions& o) {
   const uint32_t mode = b.read(DSN_REG_LANE_MODE);
   b.deskew_delay = (mode & DSN_LANE_MODE_DELAY_MASK) >> DSN_LANE_MODE_DELAY_SHIFT;
   r.check(mode & DSN_LANE_MODE_ACTIVE_MASK, "LANE_MODE reads 0x%08x, four lanes in use expected", mode);
+  r.check(b.latency == 2800, "L in use reads %u, 2800 expected", b.latency);
   b.line.set_four_lanes(true);
   b.internal_loopback = true;
   b.check_latency_rule = false;
   b.client.set_pattern(Pattern::always());
-  b.tx_ready = Pattern::random(0.9, o.seed + 3);
+  b.tx_ready = Pattern::periodic(9, 10);
   b.start_rx_model(b.rx_config());
 
   // Every word after the first few delivered frames leaves with neither flag
@@ -314,7 +319,7 @@ void test_lanes_loopback(Result& r, const RunOptions& o) {
     if (frames_seen > 8 && (user & kFlags)) ++flagged_late;
   };
   if (!wait_deskew_lock(b, 8 * kFrame)) return;
-  run_frames(b, frames_scaled(o, 20));
+  run_frames(b, frames_scaled(o, 24));
   const uint64_t frames_before_drain = frames_seen;
   // The stop at the end leaves the last blocks unprotected
   counting = false;
