@@ -283,6 +283,19 @@ class CoreBench {
     return s;
   }
 
+  // Nonzero components of set j, from the stored bits of B_j and B_(j-1)
+  std::vector<uint8_t> stored_state(int64_t index) {
+    std::vector<uint8_t> nonzero(kN);
+    auto previous = blocks_.find(index - 1);
+    const bool has_previous = index != chain_block_ && previous != blocks_.end() && previous->second.received.size();
+    for (int r = 0; r < kN; ++r) {
+      uint32_t s = row_state(blocks_[index].stored, r);
+      if (has_previous) s ^= column_state(previous->second.stored, r);
+      nonzero[r] = s != 0;
+    }
+    return nonzero;
+  }
+
   uint32_t column_state(const BitMatrix& m, int col) const {
     uint32_t s = 0;
     for (int row = 0; row < kN; ++row)
@@ -832,7 +845,12 @@ void CoreBench::take_flags() {
   // A decoded block is protected after a chain start or a settled block, unless the line
   // stopped between its first word and now (or its flag-taking cycle, if that came first),
   // or its set was not live at d = 0, 1, 2 and 3
-  const std::vector<uint8_t> state = b.flags_known ? b.expected_flags : window_->nonzero_components(blk);
+  // The row set of the block at d = 3 in an overrun period last ran in that period, so its
+  // flags follow the stored bits instead of the model.
+  const bool overrun_last = cfg_.expect_overrun && hold_overrun_ && blk == cfg_.hold_set - 3;
+  const std::vector<uint8_t> state = overrun_last   ? stored_state(blk)
+                                     : b.flags_known ? b.expected_flags
+                                                     : window_->nonzero_components(blk);
   bool clean = true;
   for (uint8_t f : state) clean &= f == 0;
   auto previous = blocks_.find(blk - 1);
@@ -852,13 +870,13 @@ void CoreBench::take_flags() {
   }
   if (!prot) return;
   // set final: the model's state of the block's own set
-  std::vector<uint8_t> expect = b.flags_known ? b.expected_flags : window_->nonzero_components(blk);
   int rows = 0;
   for (int r = 0; r < kN; ++r) {
     const bool got = get_bits(fl, r, 1);
     rows += got;
-    if (got != (expect[r] != 0)) {
-      fail("row flag " + std::to_string(r) + " of block " + std::to_string(blk));
+    if (got != (state[r] != 0)) {
+      fail("row flag " + std::to_string(r) + " of block " + std::to_string(blk) +
+           (overrun_last ? " after the overrun" : ""));
       break;
     }
   }
@@ -1370,7 +1388,9 @@ int main(int argc, char** argv) {
   }
   {
     // flip_ready_i held low from s + 16 to s + 445 in the period of set 6, so issue runs into
-    // T_ISSUE. The model comparison is suspended for that period only.
+    // T_ISSUE and the period overruns (at s + 462 with this seed). The model comparison is
+    // suspended for that period only, and the row flags of B_3, whose row set last ran in
+    // it, are held to the stored bits.
     CaseConfig c;
     c.name = "directed overrun, model comparison suspended for the period of set 6";
     c.blocks = 12;
