@@ -754,7 +754,7 @@ The requirements ask for three passes over the window's 2,040 components in
 every block period, which is 384 groups of 16, and G_MAX is set to exactly
 that. Since a group that counts must also be issued unless it only holds
 states that already failed, the sequence of a busy period needs about 384
-cycles of issue plus its waits, and T_ISSUE was moved out to fit them.
+cycles of issue plus its waits, and T_ISSUE at 456 leaves room for them.
 
 The sequence of a period starts 4 to 7 cycles after *s*, behind the
 scheduler's input register and the period logic. A group takes one cycle.
