@@ -119,10 +119,10 @@ by `rtl/dsn_fec_lite.f`, which defines `DSN_LITE`.
 | One word a cycle in and out | no stall | the transmit line gives a word in every ready cycle, and the receiver takes a line word every cycle (it has no backpressure) with client words at a constant latency | `make test` (`tx_full_rate`, `loop_*_full`, `latency_full`) |
 | Decoders clock-gated at BER 1e-4 | at least 90% of cycles | 94.6% | `make test` (`clock_gating_1e-4`) |
 | RS mode, up to 8 byte errors per codeword | all corrected | every codeword of every row over more than a multiframe with 0 to 8 byte errors corrected at the top level, errors also in overhead and parity, a 9-error codeword flagged and counted | `make test` (`rs_8_errors`, `test-rs`) |
-| Coverage | 90% of lines and branches, every cover point | 91.2% of lines (2,208 of 2,421) and 93.7% of branches (1,224 of 1,306) merged over the unit benches and both builds in the final `.ci/run` of this tree (commit 2efa303, eight cores); 56 of 58 cover points hit, and the other two are listed as known gaps: `c_veto_block_row`, proved unreachable, and `c_lost_slip` of the deskew unit, argued unreachable from an assertion and a bounded proof but not proved as a whole (`dv/cover/known_gaps.txt`). The arrival unit's segment syndrome unit computes its tables in functions that run only at elaboration, and their lines and branches count as never run (`dsn_sc_seg_syndrome.sv`); they are not excluded | `make coverage` |
-| Formal | invariants proved at small size | 31 proofs and 2 simulation runs of their concurrent forms, all passed in the final `.ci/run` of this tree (641 s wall, 1,749 s of processor time, eight cores shared with the other steps). The three invariants are proved link by link at the formal size against shared border checkers: the arrival unit, the store, the decoder, the result stage and the crossing-update router (at a buffer of 4 groups) unbounded, the window order bounded to step 15, the lane FIFO and lane reassembly bounded (16 and 14 steps). What is not proved is listed under Formal proof of the decode core in the known issues. `test-rxpath` runs the whole receive decode path at the formal size in both simulators with every border checker and a shadow of the window bits | `make formal`, `make test` (`test-rxpath`) |
-| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this tree (1,643 s wall, 2,811 s of processor time). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. The deskew unit has no rows yet (known issue) | `make mutants` |
-| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this tree (commit 2efa303, a clean clone with an empty HOME, `CI_JOBS` from all eight cores of an otherwise idle machine, whose load was that of the run's own eight slots, about 8) passed in 1,650 s (28 minutes) with 12,681 s of processor time: lint and elaboration 134 s wall (249 s), proofs 641 s (1,749 s), tests 1,524 s (7,866 s, 98 top-level tests on the full build and 77 on the lite build), mutant table 1,643 s (2,811 s), coverage 7 s. No run on two cores was made on this tree; at this processor time two cores need at least 106 minutes. For that case `post_fec_4.5e-3` runs in CI on the full build only, and `latency_periodic`, `latency_random` and `tx_multiframe` of the full build are in its long set (`make test-top-long`). `mode_switch_start`, `mode_switch_middle` and `mode_switch_last` run in CI on the full build (the lite build has no RS mode and skips them), at 243 s, 258 s and 268 s in that run | `.ci/run` |
+| Coverage | 90% of lines and branches, every cover point | 91.3% of lines (2,228 of 2,441) and 93.8% of branches (1,244 of 1,326) merged over the unit benches and both builds in the final `.ci/run` of this tree (commit bb9b6a6, eight cores); 57 of 59 cover points hit, and the other two are listed as known gaps: `c_veto_block_row`, proved unreachable, and `c_lost_slip` of the deskew unit, argued unreachable from an assertion and a bounded proof but not proved as a whole (`dv/cover/known_gaps.txt`). The arrival unit's segment syndrome unit computes its tables in functions that run only at elaboration, and their lines and branches count as never run (`dsn_sc_seg_syndrome.sv`); they are not excluded | `make coverage` |
+| Formal | invariants proved at small size | 31 proofs and 2 simulation runs of their concurrent forms, all passed in the final `.ci/run` of this tree (417 s wall, 1,093 s of processor time, eight cores shared with the other steps). The three invariants are proved link by link at the formal size against shared border checkers: the arrival unit, the store, the decoder, the result stage and the crossing-update router (at a buffer of 4 groups) unbounded, the window order bounded to step 15, the lane FIFO and lane reassembly bounded (16 and 14 steps). What is not proved is listed under Formal proof of the decode core in the known issues. `test-rxpath` runs the whole receive decode path at the formal size in both simulators with every border checker and a shadow of the window bits | `make formal`, `make test` (`test-rxpath`) |
+| Mutants | every mutant killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, m20 and m30 proved equivalent with eqy, m28 and m32 waived (reset values only), in the final `.ci/run` of this tree (1,257 s wall, 1,921 s of processor time). Each row names the cheapest bench and test that we saw catch it, top-level tests run at 0.75 of their CI length in the simulator, the copies share one compiler cache, and the rows take slots of the CI job pool. The deskew unit has no rows yet (known issue) | `make mutants` |
+| CI time | about half an hour, and well under two hours on two cores | The final `.ci/run` of this tree (commit bb9b6a6, a clean clone with an empty HOME, `CI_JOBS` from all eight cores of an otherwise idle machine, whose load was that of the run's own eight slots, about 8) passed in 1,268 s (21 minutes) with about 8,300 s of processor time: lint and elaboration 125 s wall (220 s), proofs 417 s (1,093 s), tests 934 s (5,067 s, 101 top-level tests on the full build and 77 on the lite build), mutant table 1,257 s (1,921 s), coverage 3 s. No run on two cores was made on this tree; at this processor time two cores need at least 70 minutes. For that case `post_fec_4.5e-3` runs in CI on the full build only, and `latency_periodic`, `latency_random` and `tx_multiframe` of the full build are in its long set (`make test-top-long`). `mode_switch_start`, `mode_switch_middle` and `mode_switch_last` run in CI on the full build (the lite build has no RS mode and skips them), at 243 s, 258 s and 268 s in that run | `.ci/run` |
 | Flush in mid-period | the words of every block that a flush releases flagged unprotected, and their data within the flush rule of the specification | When a flush cuts a decode period short, the design lands only part of that period's flips, while the model applies them all at the period start. The flips that have landed now stay and the rest are dropped. The words of the blocks that the flush releases are flagged unprotected, and each of their bits keeps its value at the start of the cut period unless the period flips it, in which case it may hold either value. The payload count of such a frame is free under the same rule, and `CORR_ONES` and `CORR_ZEROS` lie between the counts without and with the period's flips. The model gives the start state, the flipped bits and both counter bounds, and the testbench holds those words to the rule and every other word to the model exactly. `mf_jump_seed23`, `lof_half_decoded_window_seed41` and `reset_tx_traffic_seed41` now pass on both builds (`make test-top-long`, and `reset_tx_traffic_seed41` also in `make test`). On the lite build 71 words of `mf_jump_seed23` and 80 of `lof_half_decoded_window_seed41` are held to the rule, and 9 and 46 of them differ from the model's data within it, the words that failed before. `make tb-flush-faults` applies three deliberate checker faults to a copy of the tree (a bit outside the rule, a lost unprotected flag, a word lost after the stream is taken up again) and requires `reset_tx_traffic_seed41` to fail on each. | `make test` (`reset_tx_traffic_seed41`), `make test-top-long` (`mf_jump_seed23`, `lof_half_decoded_window_seed41`), `make tb-flush-faults` |
 | Error inserter rate | within 10% | 1.002e-3 measured at 1.007e-3 programmed | `make test` (`errins_loopback`) |
 | Gate-level simulation of the synthesized top | one top-level test passes, and from unknown state every control output is known after reset | on the netlists of commit 632ea35 (`make synth-lite`, 2,517,860 cells, and `make synth`, 2,839,165 cells): the reset check of each whole netlist passes, with every control output known to cycle 5,068 and 1,243 (lite) and 1,238 (full) receive client words looped back. `loop_ber1e-3_full` (BER 1e-3, so the decoders correct errors) passes in each of the six parts of the lite build and each of the seven parts of the full build, each with 6,632 client words equal to the model, 3,955 line bits flipped and no payload error between the warm-up and the last five blocks. A whole netlist does not fit in one testbench build (about 18 GB for the lite build by estimate), so the test ran in parts, with RTL in the other units. The RTL of these netlists is that of this tree, except for the arrival unit, the encoder and the window memory, which were rewritten after them to build at the formal size; the equivalence checker proves each of those three netlists equal to this tree's RTL (`doc/implementation.rst`, Netlists of the release RTL) | `make gate-reset-lite`, `make gate-sim-lite` (`make gate-test-NAME GATE_CONFIG=lite`); `make gate-reset`, `make gate-sim` (`make gate-test-NAME`) |
@@ -147,7 +147,7 @@ runner fails on any other failure and on a listed test that passes.
 | Timing | The per-port border budgets are retired, and every unit takes the common third of a cycle at its ports (`syn/constraints.sdc`). The scheduler now registers the framing fields of the aligner's word and the column event, and the arrival unit sends the column load a cycle after its completion, so the scheduler's row flags run from its own input register (`doc/design.rst`, Unit borders). Alone at full size the scheduler misses by 251 ps on `resp_i` into the router's pick and the store by 328 ps on `upd_i` into its arriving-set queue (`make synth-unit-dsn_window_scheduler`, `make synth-unit-dsn_syndrome_store`, at a load of 17 to 33). The scheduler's full-size figure is of its RTL before the latest changes to its sequencer, row flags and period logic, which were synthesized and laid out only at the formal size. Input registers on `upd_i` and on `resp_i` were each tried (best figures -27 ps for the store and -117 ps for the scheduler) and taken out again, because each adds a cycle to every drain between dependent sets and the core bench's directed overrun case then overruns in the period after the held one. The read path from the store to the decoders, the column slot, the slot clear, `own_i` and `arriving_slot_i` still carry more than a third of a cycle on one side (`doc/implementation.rst`, Border budgets). `make synth` and `make synth-lite` were not run on this tree, so the whole-top figures in the results are of the release 1.0 RTL and constraints. A unit run times `rst_n` as a data input, so recovery counts in unit synthesis and layout. The whole top takes the reset nets as ideal and has not been assembled since that change, so recovery from the reset synchronizers into the units is not timed at the top (`doc/implementation.rst`). |
 | Layout | Every unit of `make pnr-units` is laid out alone with the reset timed and proved equal to its RTL, but the syndrome store and the scheduler only at the formal size, so whether they route and meet timing (recovery and removal included) at the full size is not known. A layout of the scheduler at full size was started and stopped for lack of time after global placement (33 minutes, 5.2 GB), with a worst slack of -425 ps in the placer's timing before any repair, and the store (about 800,000 cells) was not tried at full size. The window memory needed a full macro halo and 25% utilization for its global routing to converge. `make pnr-units` has not been run over its whole list in one call: the figures come from single runs of `make pnr` and `make equiv`, and `make pnr-summary` over all fourteen units passes. The layouts are of commit e220c14, and the scheduler's wrapper of commit c55acec. The other thirteen units elaborate to the same text on c55acec as when they were laid out. No gate-level simulation of a routed netlist has been run. The removal margins (as little as +14 ps at the fast corner, in the transmit framer) rest on the minimum input budget of `rst_n`, because a unit run does not model the top-level wire from each reset synchronizer. Alone at the formal size the store's wrapper misses in synthesis by 54 ps on `arriving_slot_i` (its layout meets with +350 ps), and the window memory's synthesis misses by 203 ps on `arrival_ahead_i` into its used count (its layout meets with +225 ps). |
 | Area | About 2.84 million cells and 418,000 registers for the full build (`make synth`) and 2.52 million cells and 380,000 registers for the lite build (`make synth-lite`), both on commit f2c6353, well above the plan's estimate; the syndrome store alone is about 0.8 million cells and the scheduler about 0.5 million. |
-| CI time | On all eight cores of an idle machine `.ci/run` takes 28 minutes. It was not run on two cores on this tree. Its 12,681 s of processor time need at least 106 minutes on two cores, against the two-hour limit (109 minutes were measured on two cores for commit 45b1652 at 12,907 s), so the margin is about a tenth of the limit. The top-level tests added since release 1.0 whose checks the build options do not change run in CI on one build only, most of them on the full build, and in the long set of the other. The older lite CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
+| CI time | On all eight cores of an idle machine `.ci/run` took 21 minutes for commit bb9b6a6, with about 8,300 s of processor time, which needs at least 70 minutes on two cores. It was not run on two cores on this tree. The final run of commit 2efa303 took 12,681 s of processor time, and 109 minutes were measured on two cores for commit 45b1652 at 12,907 s, so the processor time varies by half between runs and the two-core margin is not known well. The top-level tests added since release 1.0 whose checks the build options do not change run in CI on one build only, most of them on the full build, and in the long set of the other. The older lite CI set still holds every test of its kind, and cutting it to the tests whose behaviour the build options change and one test of each group is not done yet. |
 | Gate-level netlist of this tree | The gate-level runs are of the release 1.0 RTL: the scheduler, the arrival unit, the receive aligner, the transmit framer, the register file and the top have changed since, and no netlist of this tree was synthesized or simulated. The netlists of commit 632ea35 passed both reset checks and `loop_ber1e-3_full` in all six lite and all seven full parts. They are those of the whole-top timing run of that commit and were not synthesized again for the gate-level runs. The RTL of the glue (which now counts the flips for the monitor), the register file, the receive aligner, the scheduler, the receive RS stage and the deframer has changed since that commit, so these runs do not show this tree's netlist (`doc/implementation.rst`, Gate-level simulation). The parts run with our models of the sequential cells (`dv/gate/asap7_seq_models.v`), because with the kit's flop models the RTL decoders of the scheduler's part, on a gated clock, take the netlist scheduler's next request instead of the present one and fail; the reset checks keep the kit's models. In the RS decoder's part `loop_ber1e-3_full` runs in staircase mode, so the RS decoder corrects nothing in it. That part also passed `rs_8_errors` (`make gate-test-rsdecoder GATE_TEST=rs_8_errors`, 71,709 cycles, 63,546 words in RS mode equal to the model, codewords with up to eight byte errors corrected and the 60 words of the row with nine flagged). No test in RS mode ran in the full `misc` part, which holds the RS encoder netlist. |
 | Gate-level test | `make gate-sim` and `make gate-sim-lite` run `loop_ber1e-3_full` once for each part of the netlist, with RTL for the other units, because a testbench build of the whole netlist would need about 20 GB (18 GB for the lite build). Unit netlists meet each other only in the reset check, which runs the whole netlist with the kit's cell models and checks only that control outputs are known, and in the part of the smaller units. |
 | Simulator flow | The CI set of this tree was started in the team's simulator with `make test-top-sim SIM_RUN_JOBS=4` (four tests at a time at a lower priority, on a machine at a load of 30 to 40) and stopped after 94 minutes, having finished 17 of its 59 tests: 16 passed, and `one_lane_clean` stopped on the scheduler's assertion `sequence_ends_a`, as it did in Verilator on that tree. `post_fec_4.5e-3` fails in its first cycles there, because the simulator's build leaves out the queue probe, whose scope table its generated model lacks. The other 41 tests were not reached. In the two tests timed at the start (`tx_full_rate`, `tx_backpressure`) the simulator took about five times as long as the Verilator build in the last CI run, so the whole set takes hours there, and it is not part of CI. |
